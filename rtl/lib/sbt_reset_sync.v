@@ -1,0 +1,21 @@
+// Reset synchronizer with asynchronous assertion and synchronous release.
+
+module sbt_reset_sync (
+    input  wire clk,
+    input  wire rst_in_n,
+    output wire rst_out_n
+);
+
+  reg [1:0] reset_stages;
+
+  always @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) begin
+      reset_stages <= 2'b00;
+    end else begin
+      reset_stages <= {reset_stages[0], 1'b1};
+    end
+  end
+
+  assign rst_out_n = reset_stages[1];
+
+endmodule
