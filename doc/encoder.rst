@@ -46,8 +46,8 @@ Event queue entry
 -----------------
 
 The event queue holds 32 entries, which covers the front-end depth, the
-credit return, the stall latency and the 13-cycle backlog of the largest
-group. Each field is a separate array of 4,096 bits or less. An entry
+credit return, the stall latency and the 17-cycle backlog of the largest
+group (133 bytes written at 8 bytes a cycle). Each field is a separate array of 4,096 bits or less. An entry
 holds one group or one marker as four lane slots (``SBT_LN_*`` in
 ``sbt_defs.vh``), the group's timestamp and a flush flag.
 

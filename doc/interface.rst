@@ -34,7 +34,7 @@ clk_fabric    in     1               fabric clock, 400 MHz
 rst_fabric_n  in     1               fabric-domain reset, active low
 rt_valid      in     4H              record present
 rt_start      in     64x4H           block start address, epc for a trap
-rt_count      in     4x4H            instructions in the block, 1 to 8
+rt_count      in     4x4H            instructions, 1 to 8, 0 in a trap
 rt_size       in     6x4H            bytes covered by the block
 rt_kind       in     4x4H            end type, see below
 rt_taken      in     4H              conditional branch taken
@@ -248,7 +248,8 @@ OVF_SPACE free words. In that cycle the ingress injects an overflow
 marker and drops the group presented in it. The encoder then sends its
 partial map, its jump count and an OVF, and the next traced record
 starts with a SYNC of reason overflow. A drop while the hart has no open
-trace sends no OVF. OVF_COUNT counts the OVF packets. A disable or flush
+trace sends no OVF, and the next traced record still starts with a SYNC of
+reason overflow. OVF_COUNT counts the OVF packets. A disable or flush
 that arrives during a drop is taken after the overflow marker.
 
 With STALL_EN set, ``stall`` rises when the free credits fall to 3 or

@@ -197,6 +197,10 @@ record it writes:
 2. the record's map bit, followed by a MAP if that bit filled the map
 3. the record's target packet, ADDR or JTC, if it has one
 
+Sync points are blocks. A trap record never carries a SYNC, and a SYNC
+that falls due at a trap record is sent at the next traced block. A trap
+record sends nothing while tracing is off.
+
 When tracing ends at a record, the PMAP, JCOUNT and STOP come in place of
 step 1, and the record produces nothing else. An overflow marker and a
 disable or flush marker are groups without records that produce a PMAP, a
@@ -248,14 +252,14 @@ Periodic sync
 -------------
 
 The encoder keeps a packet counter C of every packet it sends, of every
-type. After each admitted group that holds records (the group index g),
+type except PAD. After each admitted group that holds records (the group index g),
 C has grown by the packets that group produced. Marker groups add their
 packets too. An aligned sync sets C to
-the number of packets that follow it in its own group. When C reaches
+the number of packets that follow it in its own group. When C is at or above
 SYNC_PER after group g and no periodic sync is pending, one becomes
-pending. It is sent at the first traced record of group g+3, counting only
-admitted groups that hold records. If group g+3 traces no record, it is
-sent at the first traced record after it. Any aligned sync sent meanwhile
+pending. It is sent at the first traced block of group g+3, counting only
+admitted groups that hold records. If group g+3 traces no block, it is
+sent at the first traced block after it. Any aligned sync sent meanwhile
 cancels it.
 
 The lag of three groups keeps the counter out of the front end's
@@ -276,11 +280,13 @@ frame of the segment.
 Largest group
 -------------
 
-A traced record writes at most five packets (PMAP, JCOUNT, barrier, MAP
-and a target) and at most 46 bytes (a 5-byte PMAP, a 3-byte JCOUNT, a
-24-byte SYNC, a 5-byte MAP and a 9-byte ADDR). A trap record writes at
-most 41 bytes. A group therefore writes at most 20 packets and 184 bytes,
-and a marker group at most 3 packets and 17 bytes.
+A SYNC empties the return stack, so a record that carries a SYNC never
+sends both a map bit and a target. A traced record therefore writes at
+most four packets and 41 bytes, and a trap record at most 41 bytes. An
+exhaustive search of the model over lane kinds and barriers (VA 64, BMAP
+1 to 32, ``sbt_model.py largest``) gives the largest legal group as 10
+packets and 126 bytes, or 133 bytes with the PAD of its aligned SYNC. A
+marker group writes at most 3 packets and 17 bytes.
 
 Limits of the decoder
 ---------------------

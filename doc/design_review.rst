@@ -1,0 +1,124 @@
+Design review
+=============
+
+The plan was read against the requirements by reviewers who had no part
+in it. Each finding below came with a concrete failing case, and the plan
+was changed before the RTL was written. The last column names the test or
+run that covers the case. Where it says "not yet covered", the case is
+also in the known-issues list of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles of the plan, and a 21 to 24 byte sync never fits a 16-byte carry.
+     - high
+     - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. The packet format states the largest group.
+     - largest_group (top), enc_largest_group (encoder)
+   * - R2
+     - With the FIFO held full, stall mode still dropped groups, because the queue was shallower than the front end and the stall threshold was always true.
+     - high
+     - Credit-based admission, a queue deeper than the groups in flight, and stall raised on free credits.
+     - stall_limit (top), enc_stall_traps (encoder)
+   * - R3
+     - Groups dropped after the merger lost bits that had already been folded into the map, and a disable during a drop produced no overflow packet.
+     - high
+     - Groups are dropped whole at the ingress before any state, and the overflow marker is injected ahead of any disable or flush marker.
+     - overflow_open_map, disable_during_drop, overflow_in_sync, enc_overflow_open_map
+   * - R4
+     - FLUSH drained the queues but left the open map in the merger, so the last branches before a hang were missing.
+     - high
+     - FLUSH reaches each encoder as a stop marker, which writes the partial map. IDLE counts open maps.
+     - flush_open_map
+   * - R5
+     - In a wrapped buffer nothing located a packet boundary, so nothing could be decoded.
+     - high
+     - Aligned syncs start frames and are flagged in the index frame of each segment.
+     - wrap_decode
+   * - R6
+     - A core reset in mid-segment cut a sync, and the restart could only be marked at the hart's first frame of the segment.
+     - high
+     - A restart is an entry-point frame whose sync has reason restart, and the decoder drops a partial packet at an entry point.
+     - reset_core, reset_fabric
+   * - R7
+     - FLUSH with the core domain in reset waited forever for an acknowledge.
+     - high
+     - A hart whose core domain is in reset counts as drained.
+     - reset_core
+   * - R8
+     - A reset asserted asynchronously into the other domain's FIFO half made a metastable empty flag.
+     - high
+     - Reset state crosses as a synchronized level, the neighbour masks the port and then clears its half synchronously.
+     - reset_core, reset_fabric, formal-fifo
+   * - R9
+     - The model could not know where an enable, flush or drop took effect, so a byte compare diverged after the first such event.
+     - medium
+     - A monitor bound at the ingress logs the decisions, which the model takes as stimulus.
+     - enable_midloop, every top-level compare
+   * - R10
+     - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
+     - medium
+     - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
+     - not yet covered (the cache is not built, see known issues)
+   * - R11
+     - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
+     - medium
+     - The trap and its sync share one packet, and a cache hit is one byte. The format was measured against the eight programs.
+     - make stats
+   * - R12
+     - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
+     - medium
+     - One 128x64 register-file macro per hart, and layout unit by unit from one config.
+     - make synth, make pnr (not run in CI)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A syscall loop trapping every 50 packets reset the periodic counter at every trap, so no aligned sync was ever sent and a wrapped buffer held no entry point for that hart.
+     - high
+     - Only aligned syncs clear the packet counter. Trap and context syncs still clear the stack, the cache and the reference.
+     - trap_storm_entry
+   * - S2
+     - The required FLUSH, poll IDLE, read WPTR sequence either redirected the drain to the other sink, was refused, or never reached IDLE because the harts kept running.
+     - high
+     - A FLUSH write clears EN and drains. Sink selection, WRAP, base and size are latched at enable, and an enable is refused until IDLE.
+     - flush_sequence, cfg_while_enabled
+   * - S3
+     - After an error in a wrapped system-memory buffer, reading from WPTR gave the newest trace first and joined it to older trace without a gap.
+     - high
+     - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it.
+     - not yet covered (the AXI writer is not built)
+   * - S4
+     - A stop or start requested by a comparator in a dropped group was lost.
+     - medium
+     - Comparators judge every presented group, and a pending stop is sent after the overflow packet.
+     - not yet covered (the comparators are not built)
+   * - S5
+     - A wait loop closed by a direct jump and ended by an interrupt was decoded as one pass, with no gap marked.
+     - high
+     - A JCOUNT packet before each barrier gives the number of direct jumps since the last bit or target.
+     - model tests (jump count), recur and syscall programs on every top-level test
+   * - S6
+     - The event queue left three free credits at full rate, so stall mode stalled with an empty FIFO and a long group dropped groups.
+     - medium
+     - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises at three free credits.
+     - largest_group, stall_limit

@@ -1,0 +1,409 @@
+from . import config as config_module
+from . import isa
+from .encoder import (ADDR, ALIGNED_REASONS, FRAME_BYTES, JCOUNT, JTC, MAP, OVF, PACKET_NAMES,
+                      PMAP, RESTART, STOP, SYNC, TRAP, canonical, expand)
+from .isa import MASK64, sign_extend
+
+JUMP_LIMIT = 0x10000  # direct jumps between two decisions before the walk counts as lost
+WALK_LIMIT = 1 << 24
+
+
+class DecodeError(Exception):
+    pass
+
+
+def config_bytes(code):
+    return config_module.from_code(code).address_bytes
+
+
+def packet_length(data, pos, bmap):
+    """Length of the packet at pos, or None when it runs past the data."""
+    header = data[pos]
+    packet_type = header & 0xF
+    end = len(data)
+    if packet_type == MAP:
+        if bmap is None:
+            raise DecodeError(f"MAP at offset {pos} before any SYNC")
+        return 1 + (bmap + 3) // 8
+    if packet_type == PMAP:
+        if pos + 1 >= end:
+            return None
+        count = data[pos + 1] & 31
+        if count == 0:
+            raise DecodeError(f"PMAP of 0 bits at offset {pos}")
+        return 2 + count // 8
+    if packet_type in (ADDR, OVF, STOP):
+        return 2 + (header >> 5)
+    if packet_type == JTC:
+        return 1
+    if packet_type == SYNC:
+        if pos + 2 >= end:
+            return None
+        return 16 + config_bytes(data[pos + 1] | data[pos + 2] << 8)
+    if packet_type == TRAP:
+        length = 1 + (header >> 5)
+        where = pos + 2 + length
+        if where + 1 >= end:
+            return None
+        return 17 + length + config_bytes(data[where] | data[where + 1] << 8)
+    if packet_type == JCOUNT:
+        return 1 if header >> 4 else 3
+    raise DecodeError(f"reserved header 0x{header:02x} at offset {pos}")
+
+
+def scan_packets(data, bmap=None):
+    """Yield (offset, length, type) for a stream that starts at a packet boundary."""
+    pos = 0
+    while pos < len(data):
+        header = data[pos]
+        if header == 0:
+            pos += 1
+            continue
+        length = packet_length(data, pos, bmap)
+        if length is None or pos + length > len(data):
+            raise DecodeError(f"stream ends inside a packet at offset {pos}")
+        packet_type = header & 0xF
+        if packet_type == SYNC:
+            bmap = config_module.from_code(data[pos + 1] | data[pos + 2] << 8).bmap
+        elif packet_type == TRAP:
+            where = pos + 3 + (header >> 5)
+            bmap = config_module.from_code(data[where] | data[where + 1] << 8).bmap
+        yield pos, length, packet_type
+        pos += length
+
+
+def entry_frames(data):
+    """Frames that begin with an aligned SYNC."""
+    frames = set()
+    for offset, _, packet_type in scan_packets(data):
+        if packet_type == SYNC and offset % FRAME_BYTES == 0 \
+                and data[offset] >> 4 in ALIGNED_REASONS:
+            frames.add(offset // FRAME_BYTES)
+    return frames
+
+
+class Decoder:
+    def __init__(self, image):
+        self.image = image
+        self.segments = [[]]
+        self.gaps = []
+        self.errors = []
+        self.config = None
+        self.pc = None
+        self.priv = 0
+        self.context = 0
+        self.reference = 0
+        self.ras = []
+        self.cache = []
+        self.cache_next = 0
+        self.bits = []
+        self.targets = []
+        self.jcount = 0
+
+    # STATE
+    def _gap(self, reason):
+        self.gaps.append(reason)
+        if self.segments[-1]:
+            self.segments.append([])
+        self.pc = None
+        self.bits = []
+        self.targets = []
+        self.jcount = 0
+
+    def _error(self, message):
+        self.errors.append(message)
+        self._gap("decode error")
+
+    def _load_contents(self, data, pos):
+        code = data[pos] | data[pos + 1] << 8
+        self.config = config_module.from_code(code)
+        size = self.config.address_bytes
+        address = int.from_bytes(data[pos + 3:pos + 3 + size], "little")
+        address = canonical(sign_extend(address, 8 * size), self.config.va)
+        self.priv = data[pos + 2] & 3
+        self.context = int.from_bytes(data[pos + 3 + size:pos + 7 + size], "little")
+        self.reference = address
+        self.ras = []
+        self.cache = [None] * self.config.jtc
+        self.cache_next = 0
+        self.bits = []
+        self.targets = []
+        self.jcount = 0
+        return address
+
+    def _push(self, address):
+        depth = self.config.ras
+        if depth:
+            if len(self.ras) == depth:
+                del self.ras[0]
+            self.ras.append(address)
+
+    def _take(self, index, cacheable, pc):
+        if index >= len(self.targets):
+            raise DecodeError(f"no target left for the transfer at 0x{pc:x}")
+        entry = self.targets[index]
+        if entry[0] == ADDR:
+            value = expand(entry[1], entry[2], entry[3], self.reference, self.config.va)
+            if cacheable and self.cache:
+                self.cache[self.cache_next] = value
+                self.cache_next = (self.cache_next + 1) % len(self.cache)
+        else:
+            if not cacheable:
+                raise DecodeError(f"cache index for the return at 0x{pc:x}")
+            if entry[1] >= len(self.cache) or self.cache[entry[1]] is None:
+                raise DecodeError(f"empty cache entry {entry[1]} at 0x{pc:x}")
+            value = self.cache[entry[1]]
+        self.reference = value
+        return value
+
+    # WALK
+    def _walk(self, resolve_point):
+        """Use every bit and target, then follow the counted jumps to the point."""
+        image = self.image
+        out = self.segments[-1]
+        bits = self.bits
+        pc = self.pc
+        bit_index = 0
+        target_index = 0
+        jumps = 0
+        bit_total = len(bits)
+        target_total = len(self.targets)
+
+        while bit_index < bit_total or target_index < target_total:
+            info = image.instruction(pc)
+            if info is None:
+                raise DecodeError(f"no code at 0x{pc:x}")
+            out.append(pc)
+            cls = info.cls
+            fall = (pc + info.length) & MASK64
+            if cls == isa.BRANCH:
+                if bit_index >= bit_total:
+                    raise DecodeError(f"no map bit left for the branch at 0x{pc:x}")
+                taken = bits[bit_index]
+                bit_index += 1
+                pc = (pc + info.offset) & MASK64 if taken else fall
+                jumps = 0
+            elif cls == isa.JAL:
+                if info.kind == isa.KIND_CALL:
+                    self._push(fall)
+                pc = (pc + info.offset) & MASK64
+                jumps += 1
+                if jumps > JUMP_LIMIT:
+                    raise DecodeError(f"endless direct jumps at 0x{pc:x}")
+            elif cls == isa.JALR or cls == isa.XRET:
+                kind = info.kind
+                if kind in (isa.KIND_RETURN, isa.KIND_SWAP) and self.ras:
+                    popped = self.ras.pop()
+                    if bit_index >= bit_total:
+                        raise DecodeError(f"no map bit left for the return at 0x{pc:x}")
+                    hit = bits[bit_index]
+                    bit_index += 1
+                    if hit:
+                        target = popped
+                        self.reference = popped
+                    else:
+                        target = self._take(target_index, False, pc)
+                        target_index += 1
+                else:
+                    cacheable = kind in (isa.KIND_IJUMP, isa.KIND_ICALL)
+                    target = self._take(target_index, cacheable, pc)
+                    target_index += 1
+                if kind in (isa.KIND_ICALL, isa.KIND_SWAP):
+                    self._push(fall)
+                pc = canonical(target, self.config.va)
+                jumps = 0
+            else:
+                pc = fall
+
+        point = resolve_point()
+        jumps = 0
+        steps = 0
+        while pc != point or jumps != self.jcount:
+            info = image.instruction(pc)
+            if info is None:
+                raise DecodeError(f"no code at 0x{pc:x} on the way to 0x{point:x}")
+            cls = info.cls
+            if cls == isa.JAL:
+                if jumps == self.jcount:
+                    raise DecodeError(f"direct jump at 0x{pc:x} beyond the count of "
+                                      f"{self.jcount} on the way to 0x{point:x}")
+                jumps += 1
+                out.append(pc)
+                if info.kind == isa.KIND_CALL:
+                    self._push((pc + info.length) & MASK64)
+                pc = (pc + info.offset) & MASK64
+            elif cls in (isa.BRANCH, isa.JALR, isa.XRET):
+                raise DecodeError(f"transfer at 0x{pc:x} on the way to 0x{point:x}")
+            else:
+                out.append(pc)
+                pc = (pc + info.length) & MASK64
+            steps += 1
+            if steps > WALK_LIMIT:
+                raise DecodeError(f"point 0x{point:x} not reached")
+
+        self.pc = pc
+        self.bits = []
+        self.targets = []
+        self.jcount = 0
+
+    def _barrier(self, resolve_point):
+        if self.pc is None:
+            self.bits = []
+            self.targets = []
+            self.jcount = 0
+            return True
+        try:
+            self._walk(resolve_point)
+        except DecodeError as error:
+            self._error(str(error))
+            return False
+        return True
+
+    # PACKETS
+    def _packet(self, data, pos, length):
+        header = data[pos]
+        packet_type = header & 0xF
+
+        if packet_type in (MAP, PMAP, ADDR, JTC, JCOUNT) and self.pc is None:
+            return
+        if packet_type == MAP:
+            value = header >> 4 | int.from_bytes(data[pos + 1:pos + length], "little") << 4
+            self.bits.extend((value >> index) & 1 for index in range(self.config.bmap))
+        elif packet_type == PMAP:
+            count = data[pos + 1] & 31
+            value = (header >> 4 | (data[pos + 1] >> 5) << 4
+                     | int.from_bytes(data[pos + 2:pos + length], "little") << 7)
+            self.bits.extend((value >> index) & 1 for index in range(count))
+        elif packet_type == ADDR:
+            size = length - 1
+            self.targets.append((ADDR, (header >> 4) & 1, size,
+                                 int.from_bytes(data[pos + 1:pos + length], "little")))
+        elif packet_type == JTC:
+            self.targets.append((JTC, header >> 4))
+        elif packet_type == JCOUNT:
+            count = header >> 4 if header >> 4 else data[pos + 1] | data[pos + 2] << 8
+            self.jcount += count
+        elif packet_type == SYNC:
+            sync_config = config_module.from_code(data[pos + 1] | data[pos + 2] << 8)
+            size = sync_config.address_bytes
+            address = int.from_bytes(data[pos + 4:pos + 4 + size], "little")
+            address = canonical(sign_extend(address, 8 * size), sync_config.va)
+            if header >> 4 == RESTART:
+                self._gap("restart")
+            else:
+                self._barrier(lambda: address)
+            self.pc = self._load_contents(data, pos + 1)
+        elif packet_type == TRAP:
+            size = 1 + (header >> 5)
+            form = (header >> 4) & 1
+            payload = int.from_bytes(data[pos + 2:pos + 2 + size], "little")
+            self._barrier(lambda: expand(form, size, payload, self.reference, self.config.va))
+            self.pc = self._load_contents(data, pos + 2 + size)
+        elif packet_type in (STOP, OVF):
+            size = length - 1
+            form = (header >> 4) & 1
+            payload = int.from_bytes(data[pos + 1:pos + length], "little")
+            if self.pc is not None:
+                self._barrier(lambda: expand(form, size, payload, self.reference,
+                                             self.config.va))
+            self._gap("overflow" if packet_type == OVF else "stop")
+
+    def run(self, data, entries=None, wrapped=False):
+        """Decode one hart's stream. entries are byte offsets of entry-point frames."""
+        entries = sorted(entries or ())
+        pos = 0
+        if wrapped:
+            self._gap("wrapped image start")
+            pos = entries[0] if entries else len(data)
+        following = 0
+        end = len(data)
+
+        while pos < end:
+            while following < len(entries) and entries[following] <= pos:
+                following += 1
+            limit = entries[following] if following < len(entries) else end
+            header = data[pos]
+            if header == 0:
+                pos += 1
+                continue
+            try:
+                length = packet_length(data, pos, self.config.bmap if self.config else None)
+            except DecodeError as error:
+                self._error(str(error))
+                pos = limit
+                continue
+            if length is None or pos + length > limit:
+                if limit < end:
+                    self._gap("packet cut at an entry point")
+                    pos = limit
+                    continue
+                self._error(f"stream ends inside a {PACKET_NAMES[header & 0xF]} at offset {pos}")
+                break
+            self._packet(data, pos, length)
+            pos += length
+
+        if self.pc is not None and (self.bits or self.targets):
+            self.errors.append("stream ends with bits or targets after the last barrier")
+        return self
+
+
+def decode(image, data, entries=None, wrapped=False):
+    return Decoder(image).run(data, entries, wrapped)
+
+
+# COMMIT LOG CHECK
+def check_segments(segments, log_pcs):
+    """Every segment must be a contiguous run of the log, in log order."""
+    position = 0
+    checked = 0
+    for number, segment in enumerate(segments):
+        if not segment:
+            continue
+        start = _find_run(log_pcs, segment, position)
+        if start is None:
+            return False, checked, _mismatch(number, segment, log_pcs, position)
+        position = start + len(segment)
+        checked += len(segment)
+    if checked == 0:
+        return False, 0, "no PCs decoded"
+    return True, checked, ""
+
+
+def _find_run(log_pcs, segment, position):
+    first = segment[0]
+    length = len(segment)
+    while True:
+        try:
+            start = log_pcs.index(first, position)
+        except ValueError:
+            return None
+        if log_pcs[start:start + length] == segment:
+            return start
+        position = start + 1
+
+
+def _mismatch(number, segment, log_pcs, position):
+    best_start = None
+    best_length = -1
+    start = position
+    while True:
+        try:
+            start = log_pcs.index(segment[0], start)
+        except ValueError:
+            break
+        same = 0
+        limit = min(len(segment), len(log_pcs) - start)
+        while same < limit and log_pcs[start + same] == segment[same]:
+            same += 1
+        if same > best_length:
+            best_start, best_length = start, same
+        start += 1
+    if best_start is None:
+        return (f"segment {number} starts at 0x{segment[0]:x}, which the log does not "
+                f"hold after line {position + 1}")
+    log_pc = log_pcs[best_start + best_length] if best_start + best_length < len(log_pcs) \
+        else None
+    expected = f"0x{log_pc:x}" if log_pc is not None else "the end of the log"
+    return (f"segment {number} ({len(segment)} PCs) matches log line {best_start + 1} for "
+            f"{best_length} PCs, then decoded 0x{segment[best_length]:x} where the log "
+            f"has {expected}")

@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from sbt import bounds, compare, config, decoder, elf, encoder, records, sink  # noqa: E402
+
+EXIT_MISMATCH = 1
+EXIT_USAGE = 2
+
+
+def _write_binary(data, path):
+    if path:
+        with open(path, "wb") as handle:
+            handle.write(data)
+    else:
+        sys.stdout.buffer.write(data)
+
+
+def _commit_records(path, elf_path):
+    entries = records.read_commits(path)
+    if not entries:
+        raise records.FormatError(f"{path}: no commit lines")
+    image = elf.Image(elf_path) if elf_path else None
+    return entries, records.retire_records(entries, image)
+
+
+# COMMANDS
+def command_encode(args):
+    cfg = config.load(args.cfg)
+    if args.commits:
+        if args.records or args.decisions:
+            raise SystemExit("encode takes --commits or --records with --decisions, not both")
+        _, retired = _commit_records(args.commits, args.elf)
+        model = encoder.encode_commit_records(retired, cfg)
+    else:
+        if not (args.records and args.decisions):
+            raise SystemExit("encode needs --commits, or --records and --decisions")
+        model = encoder.encode_driven(records.read_groups(args.records),
+                                      records.read_decisions(args.decisions), cfg)
+    _write_binary(model.output(), args.output)
+    return 0
+
+
+def command_retire(args):
+    _, retired = _commit_records(args.commits, args.elf)
+    if args.output:
+        with open(args.output, "w") as handle:
+            records.write_retire(retired, handle)
+    else:
+        records.write_retire(retired, sys.stdout)
+    return 0
+
+
+def command_decode(args):
+    image = elf.Image(args.elf)
+    with open(args.trace, "rb") as handle:
+        trace = handle.read()
+    if args.stream:
+        result = decoder.decode(image, trace)
+    else:
+        data, entries = sink.hart_stream(trace, args.hart, args.wptr)
+        result = decoder.decode(image, data, entries, wrapped=args.wptr is not None)
+
+    for message in result.errors:
+        print(f"decode error: {message}", file=sys.stderr)
+    segments = [segment for segment in result.segments if segment]
+    total = sum(len(segment) for segment in segments)
+
+    if not args.check:
+        out = sys.stdout
+        for number, segment in enumerate(segments):
+            if number:
+                out.write("gap\n")
+            out.write("".join(f"{pc:016x}\n" for pc in segment))
+        print(f"{total} PCs in {len(segments)} segments, {len(result.gaps)} gaps "
+              f"({', '.join(result.gaps) or 'none'})", file=sys.stderr)
+        return EXIT_MISMATCH if result.errors else 0
+
+    log_pcs = [pc for _, pc, _ in records.read_commits(args.check)]
+    ok, checked, message = decoder.check_segments(segments, log_pcs)
+    gaps = ", ".join(result.gaps) or "none"
+    if ok and not result.errors:
+        print(f"PASS: {checked} PCs checked in {len(segments)} segments against "
+              f"{len(log_pcs)} log lines, {len(result.gaps)} gaps ({gaps})")
+        return 0
+    print(f"FAIL: {message or 'decode errors'}; {checked} PCs matched before it, "
+          f"{len(result.gaps)} gaps ({gaps})")
+    return EXIT_MISMATCH
+
+
+def command_compare(args):
+    cfg = config.load(args.cfg)
+    model = encoder.encode_driven(records.read_groups(args.records),
+                                  records.read_decisions(args.decisions), cfg)
+    with open(args.trace, "rb") as handle:
+        image = handle.read()
+    result = compare.compare_sink(model, image, args.hart, args.wptr)
+    if result.ok:
+        print(f"PASS: hart {args.hart}, {result.bytes_checked} bytes and "
+              f"{result.stamps_checked} timestamps match the model")
+        return 0
+    for problem in result.problems:
+        print(f"FAIL: hart {args.hart}, {problem}")
+    return EXIT_MISMATCH
+
+
+def command_stats(args):
+    cfg = config.load(args.cfg)
+    rates = []
+    print(f"{'program':<16} {'instructions':>12} {'bytes':>8} {'bits/instr':>10}")
+    for path in args.commits:
+        entries, retired = _commit_records(path, None)
+        size = len(encoder.encode_commit_records(retired, cfg).output())
+        rate = 8 * size / len(entries)
+        rates.append(rate)
+        name = os.path.splitext(os.path.basename(path))[0]
+        print(f"{name:<16} {len(entries):>12} {size:>8} {rate:>10.3f}")
+    mean = math.exp(sum(math.log(rate) for rate in rates) / len(rates))
+    print(f"{'geometric mean':<16} {'':>12} {'':>8} {mean:>10.3f}")
+    return 0
+
+
+def command_sink(args):
+    streams = []
+    for path in args.streams:
+        with open(path, "rb") as handle:
+            data = handle.read()
+        streams.append((data, decoder.entry_frames(data)))
+    weights = args.weights or None
+    if weights and len(weights) != len(streams):
+        raise SystemExit("give one weight per stream")
+    image = sink.build_image(streams, weights)
+    if args.size:
+        image, wptr = sink.wrap_image(image, args.size)
+        print(f"wptr {wptr}", file=sys.stderr)
+    _write_binary(image, args.output)
+    return 0
+
+
+def command_largest(args):
+    print(f"{'BMAP':>4} {'packets':>7} {'bytes':>5} {'with PAD':>8}")
+    results = [bounds.largest_group(bmap) for bmap in range(1, 33)]
+    for result in results:
+        print(f"{result.bmap:>4} {result.packets:>7} {result.bytes:>5} {result.padded:>8}")
+    top_packets = max(results, key=lambda result: result.packets)
+    top_bytes = max(results, key=lambda result: result.bytes)
+    top_padded = max(results, key=lambda result: result.padded)
+    marker_packets, marker_bytes = bounds.largest_marker()
+    print(f"most packets {top_packets.packets} at BMAP {top_packets.bmap}: "
+          f"{', '.join(top_packets.packets_group)}")
+    print(f"most bytes {top_bytes.bytes} at BMAP {top_bytes.bmap}: "
+          f"{', '.join(top_bytes.bytes_group)}")
+    print(f"most bytes with 15 PAD bytes an aligned SYNC {top_padded.padded} at BMAP "
+          f"{top_padded.bmap}: {', '.join(top_padded.padded_group)}")
+    print(f"marker group {marker_packets} packets, {marker_bytes} bytes")
+    return 0
+
+
+def _parser():
+    parser = argparse.ArgumentParser(
+        description="Reference model of the Sabang-TE encoder, decoder and sink.")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    encode = commands.add_parser(
+        "encode", help="encode a commit log or the groups the testbench drove",
+        description="Write one hart's byte stream. With --commits the log is cut into "
+                    "records and grouped canonically, the hart is enabled before the first "
+                    "group and a stop marker with flush follows the last. With --records "
+                    "and --decisions the driven groups are encoded as the ingress decided.")
+    encode.add_argument("--commits", help="Spike commit log")
+    encode.add_argument("--elf", help="program image, to tell ebreak from ecall at a trap")
+    encode.add_argument("--records", help="records file of the driven groups")
+    encode.add_argument("--decisions", help="ingress decision log")
+    encode.add_argument("--cfg", required=True, help="hart configuration (JSON)")
+    encode.add_argument("-o", "--output", help="output file, stdout when absent")
+    encode.set_defaults(run=command_encode)
+
+    retire = commands.add_parser(
+        "retire", help="write the retire records of a commit log",
+        description="Write one R line per retire record, in program order.")
+    retire.add_argument("--commits", required=True, help="Spike commit log")
+    retire.add_argument("--elf", help="program image, to tell ebreak from ecall at a trap")
+    retire.add_argument("-o", "--output", help="output file, stdout when absent")
+    retire.set_defaults(run=command_retire)
+
+    decode = commands.add_parser(
+        "decode", help="decode a sink image or a raw stream",
+        description="Print the retired PCs, one a line with 'gap' between segments, or "
+                    "with --check compare them with a commit log. Every segment must be a "
+                    "contiguous run of the log, and the segments must be in log order.")
+    decode.add_argument("--elf", required=True, help="program image")
+    decode.add_argument("--trace", required=True, help="sink image, or a stream with --stream")
+    decode.add_argument("--check", metavar="COMMITS", help="commit log to compare against")
+    decode.add_argument("--hart", type=int, default=0, help="hart to decode (default 0)")
+    decode.add_argument("--wptr", type=lambda text: int(text, 0),
+                        help="offset of the oldest segment of a wrapped image")
+    decode.add_argument("--stream", action="store_true", help="the trace is one hart's stream")
+    decode.set_defaults(run=command_decode)
+
+    comparison = commands.add_parser(
+        "compare", help="compare a hart's stream in a sink image with the model",
+        description="Byte-for-byte compare with the timestamps of SYNC and TRAP masked. "
+                    "Every timestamp must lie within 8 counts of its group's timebase, and "
+                    "timestamps must never decrease.")
+    comparison.add_argument("--records", required=True, help="records file of the driven groups")
+    comparison.add_argument("--decisions", required=True, help="ingress decision log")
+    comparison.add_argument("--cfg", required=True, help="hart configuration (JSON)")
+    comparison.add_argument("--trace", required=True, help="sink image")
+    comparison.add_argument("--hart", type=int, default=0, help="hart to compare (default 0)")
+    comparison.add_argument("--wptr", type=lambda text: int(text, 0),
+                            help="offset of the oldest segment of a wrapped image")
+    comparison.set_defaults(run=command_compare)
+
+    stats = commands.add_parser(
+        "stats", help="bits per retired instruction of commit logs",
+        description="Encode each log with canonical grouping and print stream bits per "
+                    "retired instruction and the geometric mean.")
+    stats.add_argument("--cfg", required=True, help="hart configuration (JSON)")
+    stats.add_argument("commits", nargs="+", help="commit logs")
+    stats.set_defaults(run=command_stats)
+
+    builder = commands.add_parser(
+        "sink", help="build a sink image from per-hart streams",
+        description="Funnel streams (hart 0 first) into segments by weighted round robin, "
+                    "flag the frames that begin with an aligned SYNC and close the last "
+                    "segment with filler frames.")
+    builder.add_argument("--streams", nargs="+", required=True, help="per-hart streams")
+    builder.add_argument("--weights", nargs="+", type=int, help="funnel weight of each hart")
+    builder.add_argument("--size", type=int, help="wrap into a circular buffer of this size "
+                                                  "and print its wptr")
+    builder.add_argument("-o", "--output", help="output file, stdout when absent")
+    builder.set_defaults(run=command_sink)
+
+    largest = commands.add_parser(
+        "largest", help="search for the largest legal group",
+        description="Search every lane kind and barrier for BMAP 1 to 32 at VA 64.")
+    largest.set_defaults(run=command_largest)
+    return parser
+
+
+def main(argv=None):
+    args = _parser().parse_args(argv)
+    try:
+        return args.run(args)
+    except (OSError, records.FormatError, config.ConfigError, encoder.ModelError,
+            decoder.DecodeError, elf.ElfError, sink.SinkError) as error:
+        print(f"error: {error}", file=sys.stderr)
+        return EXIT_USAGE
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,131 @@
+import json
+import subprocess
+import sys
+
+import pytest
+
+from conftest import TESTS
+from sbt import encoder, records, sink
+from test_sink import drive, sink_stream
+
+SCRIPT = TESTS.parent / "sbt_model.py"
+NOMINAL = {"va": 48, "bmap": 32, "jtc": 16, "ras": 32, "sync_per": 4096, "priv": 15}
+
+
+def run(*arguments):
+    return subprocess.run([sys.executable, str(SCRIPT), *map(str, arguments)],
+                          capture_output=True, timeout=120)
+
+
+@pytest.fixture(scope="module")
+def cfg(tmp_path_factory):
+    path = tmp_path_factory.mktemp("cfg") / "nominal.json"
+    path.write_text(json.dumps(NOMINAL))
+    return path
+
+
+@pytest.mark.parametrize("command", ["encode", "retire", "decode", "compare", "stats", "sink",
+                                     "largest"])
+def test_help(command):
+    assert run(command, "--help").returncode == 0
+
+
+def test_retire_lines(synthetic, tmp_path):
+    program = synthetic["syscall"]
+    out = tmp_path / "syscall.retire"
+    assert run("retire", "--commits", program.commits_path, "-o", out).returncode == 0
+    assert records.read_retire(out) == program.records
+
+
+def test_encode_and_check(synthetic, cfg, tmp_path):
+    program = synthetic["calls"]
+    stream = tmp_path / "calls.pkt"
+    assert run("encode", "--commits", program.commits_path, "--cfg", cfg,
+               "-o", stream).returncode == 0
+    model = encoder.encode_commit_records(program.records, encoder.Config(**NOMINAL))
+    assert stream.read_bytes() == model.output()
+
+    passed = run("decode", "--elf", program.elf_path, "--trace", stream, "--stream",
+                 "--check", program.commits_path)
+    assert passed.returncode == 0
+    assert f"PASS: {len(program.pcs)} PCs checked".encode() in passed.stdout
+
+    other = synthetic["dispatch"]
+    failed = run("decode", "--elf", program.elf_path, "--trace", stream, "--stream",
+                 "--check", other.commits_path)
+    assert failed.returncode == 1
+    assert b"FAIL" in failed.stdout
+
+    listed = run("decode", "--elf", program.elf_path, "--trace", stream, "--stream")
+    assert listed.stdout.split() == [f"{pc:016x}".encode() for pc in program.pcs]
+
+
+def test_driven_compare_and_sink_decode(synthetic, cfg, tmp_path):
+    program = synthetic["dispatch"]
+    groups, decisions = drive(program, 1)
+    records_path = tmp_path / "dispatch.records"
+    decisions_path = tmp_path / "dispatch.decisions"
+    with open(records_path, "w") as handle:
+        records.write_groups(groups, handle)
+    with open(decisions_path, "w") as handle:
+        records.write_decisions(decisions, handle)
+    stream = tmp_path / "dispatch.pkt"
+    assert run("encode", "--records", records_path, "--decisions", decisions_path,
+               "--cfg", cfg, "-o", stream).returncode == 0
+    model = encoder.encode_driven(groups, decisions, encoder.Config(**NOMINAL))
+    assert stream.read_bytes() == model.output()
+
+    other = tmp_path / "calls.pkt"
+    run("encode", "--commits", synthetic["calls"].commits_path, "--cfg", cfg, "-o", other)
+    image = tmp_path / "sink.bin"
+    assert run("sink", "--streams", other, stream, "-o", image).returncode == 0
+    assert image.read_bytes() == sink.build_image(
+        [sink_stream(encoder.encode_commit_records(synthetic["calls"].records,
+                                                   encoder.Config(**NOMINAL))),
+         sink_stream(model)])
+
+    checked = run("decode", "--elf", program.elf_path, "--trace", image, "--hart", 1,
+                  "--check", program.commits_path)
+    assert checked.returncode == 0 and b"overflow" in checked.stdout
+
+    arguments = ["compare", "--records", records_path, "--decisions", decisions_path,
+                 "--cfg", cfg, "--trace", image, "--hart", 1]
+    passed = run(*arguments)
+    assert passed.returncode == 0 and b"PASS" in passed.stdout
+
+    damaged = bytearray(image.read_bytes())
+    damaged[16 * 3 + 5] ^= 0xFF
+    image.write_bytes(bytes(damaged))
+    failed = run(*arguments)
+    assert failed.returncode == 1 and b"byte offset" in failed.stdout
+
+
+def test_wrapped_sink_decode(synthetic, tmp_path):
+    program = synthetic["calls"]
+    small = tmp_path / "small.json"
+    small.write_text(json.dumps(dict(NOMINAL, bmap=1, jtc=0, ras=0, sync_per=16)))
+    stream = tmp_path / "calls.pkt"
+    run("encode", "--commits", program.commits_path, "--cfg", small, "-o", stream)
+    image = tmp_path / "wrapped.bin"
+    made = run("sink", "--streams", stream, "--size", 2048, "-o", image)
+    assert made.returncode == 0
+    wptr = int(made.stderr.split()[-1])
+    checked = run("decode", "--elf", program.elf_path, "--trace", image, "--wptr", wptr,
+                  "--check", program.commits_path)
+    assert checked.returncode == 0, checked.stdout
+    assert b"wrapped image start" in checked.stdout
+
+
+def test_stats(synthetic, cfg):
+    result = run("stats", "--cfg", cfg, synthetic["calls"].commits_path,
+                 synthetic["syscall"].commits_path)
+    assert result.returncode == 0
+    lines = result.stdout.decode().splitlines()
+    assert lines[1].split()[0] == "calls" and lines[-1].startswith("geometric mean")
+
+
+def test_bad_config_refused(synthetic, tmp_path):
+    bad = tmp_path / "bad.json"
+    bad.write_text(json.dumps(dict(NOMINAL, va=40)))
+    result = run("encode", "--commits", synthetic["calls"].commits_path, "--cfg", bad)
+    assert result.returncode == 2 and b"va 40" in result.stderr
