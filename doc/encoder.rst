@@ -81,4 +81,8 @@ TRAP clears the jump-target cache. After the last slot of an entry with
 the flush flag set, the packer pads to the next frame boundary.
 
 Addresses in an entry are already canonical for the hart's VA. A marker
-entry uses slot 0 only.
+entry uses slot 0 only. Fields that a slot's packets do not use are don't
+care. A slot with TGT reference only has VALID set and only updates the
+reference. An entry with the flush flag and no valid slot only pads. The
+head entry is read combinationally, and the back end registers it when it
+pops.

@@ -176,7 +176,8 @@ complete with PSLVERR high and change nothing:
 * a write to a read-only register or to the buffer window
 * a write whose PSTRB is not 1111
 * a write of HART_CFG[h] while CTRL.EN and HART_EN bit h are both set,
-  or while a flush is in progress
+  while a flush is in progress, or while hart h has not drained after its
+  enable fell
 * a write of SYNC_PER, STALL_LIMIT, OVF_SPACE, FUNNEL_WEIGHT or any
   SINK_BASE or SINK_SIZE half while CTRL.EN is set or a flush is in
   progress
@@ -332,7 +333,8 @@ FIFO, discarding the data in them. The registers keep their values. While
 it lasts, and until the core domain has left reset, ``stall`` is low, the
 retire ports are ignored, and every hart counts as stopped and drained,
 so FLUSH and IDLE do not wait on it. After it, the first SYNC of each hart
-has reason restart and begins an entry-point frame. A partial packet that
+has reason restart and begins an entry-point frame. This includes the
+first session after power-on. A partial packet that
 the reset cut is dropped by the decoder at that entry point, and the gap
 is marked.
 
@@ -393,6 +395,10 @@ sbt_ing_restart_s1          first cycle after the core domain left reset
 ==========================  ================================================
 
 A present group that is neither admitted nor dropped arrived while the
-hart was disabled and is not traced. A marker is never injected in the
+hart was disabled and is not traced. The group presented in the cycle in
+which the enable rises is not admitted. Groups presented between a
+disable and its stop marker, which waits for a credit or for the overflow
+marker of a drop, are neither admitted nor dropped, and the trace stays
+open until that marker. A marker is never injected in the
 cycle of an admitted group. Within one cycle the log lists a restart
 first, then a marker, then the group's decision.

@@ -166,7 +166,8 @@ transfer (or in a branch not taken), and the target otherwise.
 
 After a STOP the decoder has no position until the next SYNC. After an OVF
 it marks a gap that ends at the next SYNC, which will have reason overflow
-or a higher one.
+or a higher one. A stop marker clears a pending overflow reason, so the
+next session starts with reason enable.
 
 Jump count
 ----------

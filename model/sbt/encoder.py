@@ -369,9 +369,11 @@ class Encoder:
         return other
 
     def disabled_group(self, cycle=0):
-        if self.enabled and self.open:
-            raise ModelError(f"cycle {cycle}: group not traced while the trace is open "
-                             "and no stop marker came")
+        # A disable's stop marker can wait for a credit or for the overflow
+        # marker of a drop. Groups in between are not traced and the trace
+        # stays open until the marker closes it.
+        if self.open:
+            return
         self.enabled = False
 
     def overflow_marker(self, cycle=0):

@@ -6,7 +6,11 @@ module sbt_reset_sync (
     output wire rst_out_n
 );
 
+  // The output stage is the domain's asynchronous reset and the chain also
+  // shifts synchronously, which Verilator reports as mixed use. It is intended.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] reset_stages;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
