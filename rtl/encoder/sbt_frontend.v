@@ -1,0 +1,275 @@
+// Encoder front end from the retire lanes to the event queue.
+
+module sbt_frontend (
+    clk_core,
+    rst_core_n,
+    rt_valid,
+    rt_start,
+    rt_count,
+    rt_size,
+    rt_kind,
+    rt_taken,
+    rt_target,
+    rt_priv,
+    rt_context,
+    rt_cause,
+    stall,
+    trigger,
+    time_count,
+    cfg_hart,
+    cfg_sync_per,
+    cfg_stall_limit,
+    cfg_ovf_space,
+    hart_enable,
+    fabric_reset,
+    fifo_free,
+    evq_valid,
+    evq_entry,
+    evq_pop,
+    fe_idle,
+    ovf_count_gray
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared includes, most constants are used by other units.
+  `include "sbt_defs.vh"
+  `include "sbt_fe_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_ADDR_W = SBT_LANES * SBT_ADDR_W;
+  localparam LANE_MAP_W = SBT_LANES * SBT_MAP_W;
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire [SBT_LANES-1:0] rt_valid;
+  input wire [LANE_ADDR_W-1:0] rt_start;
+  // Instruction counts carry nothing the front end encodes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SBT_LANES*SBT_COUNT_W-1:0] rt_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
+  input wire [SBT_LANES*SBT_KIND_W-1:0] rt_kind;
+  input wire [SBT_LANES-1:0] rt_taken;
+  input wire [LANE_ADDR_W-1:0] rt_target;
+  input wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
+  input wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
+  input wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  output wire stall;
+  output wire trigger;
+  input wire [SBT_TIME_W-1:0] time_count;
+  input wire [SBT_CFG_W-1:0] cfg_hart;
+  input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
+  input wire [SBT_STALL_LIMIT_W-1:0] cfg_stall_limit;
+  input wire [SBT_OVF_SPACE_W-1:0] cfg_ovf_space;
+  input wire hart_enable;
+  input wire fabric_reset;
+  input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
+  output wire evq_valid;
+  output wire [SBT_EV_W-1:0] evq_entry;
+  input wire evq_pop;
+  output reg fe_idle;
+  output wire [SBT_OVF_CNT_W-1:0] ovf_count_gray;
+
+  // INGRESS
+  wire [SBT_LANES-1:0] sbt_ing_lane_s1;
+  wire [SBT_LANES-1:0] sbt_ing_pass_s1;
+  wire [LANE_ADDR_W-1:0] sbt_ing_start_s1;
+  wire [SBT_LANES*SBT_KIND_W-1:0] sbt_ing_kind_s1;
+  wire [SBT_LANES-1:0] sbt_ing_taken_s1;
+  wire [LANE_ADDR_W-1:0] sbt_ing_target_s1;
+  wire [SBT_LANES*SBT_PRIV_W-1:0] sbt_ing_priv_s1;
+  wire [SBT_LANES*SBT_CTX_W-1:0] sbt_ing_context_s1;
+  wire [SBT_LANES*SBT_CAUSE_W-1:0] sbt_ing_cause_s1;
+  wire [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  wire sbt_ing_admit_s1;
+  wire sbt_ing_mark_ovf_s1;
+  wire sbt_ing_mark_stop_s1;
+  wire sbt_ing_en_rise_s1;
+  wire [1:0] sbt_ing_va;
+  wire [SBT_CFG_BMAP_W-1:0] sbt_ing_bmap;
+  wire [SBT_CFG_RAS_W-1:0] sbt_ing_ras;
+  wire [SBT_SYNC_PER_W-1:0] sbt_ing_sync_per;
+  wire [SBT_CREDIT_W-1:0] sbt_ing_credits;
+  wire sbt_ing_busy;
+
+  // SYNC CONTROL
+  wire [SBT_LANES-1:0] sbt_syn_clear_s3;
+  wire [SBT_LANES-1:0] sbt_syn_push_s3;
+  wire [SBT_LANES-1:0] sbt_syn_pop_s3;
+  wire [LANE_ADDR_W-1:0] sbt_syn_fall_s3;
+  wire [LANE_ADDR_W-1:0] sbt_syn_target_s4;
+  wire [SBT_LANES-1:0] sbt_syn_bar_s4;
+  wire [SBT_LANES-1:0] sbt_syn_bit_s4;
+  wire [SBT_LANES-1:0] sbt_syn_value_s5;
+  wire sbt_syn_push_s5;
+  wire [SBT_EV_W-1:0] sbt_syn_entry_s5;
+  wire sbt_syn_release_s5;
+  wire [3:0] sbt_syn_hold;
+  wire sbt_syn_jcount_zero;
+
+  // RETURN STACK
+  wire [SBT_LANES-1:0] sbt_ras_full_s4;
+  wire [SBT_LANES-1:0] sbt_ras_full_s5;
+  wire [SBT_LANES-1:0] sbt_ras_hit_s5;
+
+  // BRANCH MAP
+  wire [SBT_LANES-1:0] sbt_bmp_pmap_valid_s5;
+  wire [SBT_LANES*SBT_PMAP_CNT_W-1:0] sbt_bmp_pmap_count_s5;
+  wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s5;
+  wire [SBT_LANES-1:0] sbt_bmp_map_valid_s5;
+  wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s5;
+  wire sbt_bmp_empty;
+
+  // EVENT QUEUE
+  wire sbt_evq_take;
+  wire [SBT_CREDIT_W-1:0] sbt_evq_count;
+
+  sbt_ingress u_ingress (
+      .clk_core            (clk_core),
+      .rst_core_n          (rst_core_n),
+      .fabric_reset        (fabric_reset),
+      .rt_valid            (rt_valid),
+      .rt_start            (rt_start),
+      .rt_size             (rt_size),
+      .rt_kind             (rt_kind),
+      .rt_taken            (rt_taken),
+      .rt_target           (rt_target),
+      .rt_priv             (rt_priv),
+      .rt_context          (rt_context),
+      .rt_cause            (rt_cause),
+      .hart_enable         (hart_enable),
+      .cfg_hart            (cfg_hart),
+      .cfg_sync_per        (cfg_sync_per),
+      .cfg_stall_limit     (cfg_stall_limit),
+      .cfg_ovf_space       (cfg_ovf_space),
+      .fifo_free           (fifo_free),
+      .sbt_evq_take        (sbt_evq_take),
+      .sbt_syn_release_s5  (sbt_syn_release_s5),
+      .stall               (stall),
+      .sbt_ing_lane_s1     (sbt_ing_lane_s1),
+      .sbt_ing_pass_s1     (sbt_ing_pass_s1),
+      .sbt_ing_start_s1    (sbt_ing_start_s1),
+      .sbt_ing_kind_s1     (sbt_ing_kind_s1),
+      .sbt_ing_taken_s1    (sbt_ing_taken_s1),
+      .sbt_ing_target_s1   (sbt_ing_target_s1),
+      .sbt_ing_priv_s1     (sbt_ing_priv_s1),
+      .sbt_ing_context_s1  (sbt_ing_context_s1),
+      .sbt_ing_cause_s1    (sbt_ing_cause_s1),
+      .sbt_ing_fall_s2     (sbt_ing_fall_s2),
+      .sbt_ing_admit_s1    (sbt_ing_admit_s1),
+      .sbt_ing_mark_ovf_s1 (sbt_ing_mark_ovf_s1),
+      .sbt_ing_mark_stop_s1(sbt_ing_mark_stop_s1),
+      .sbt_ing_en_rise_s1  (sbt_ing_en_rise_s1),
+      .sbt_ing_va          (sbt_ing_va),
+      .sbt_ing_bmap        (sbt_ing_bmap),
+      .sbt_ing_ras         (sbt_ing_ras),
+      .sbt_ing_sync_per    (sbt_ing_sync_per),
+      .sbt_ing_credits     (sbt_ing_credits),
+      .sbt_ing_busy        (sbt_ing_busy)
+  );
+
+  sbt_sync u_sync (
+      .clk_core             (clk_core),
+      .rst_core_n           (rst_core_n),
+      .fabric_reset         (fabric_reset),
+      .time_count           (time_count),
+      .sbt_ing_lane_s1      (sbt_ing_lane_s1),
+      .sbt_ing_pass_s1      (sbt_ing_pass_s1),
+      .sbt_ing_start_s1     (sbt_ing_start_s1),
+      .sbt_ing_kind_s1      (sbt_ing_kind_s1),
+      .sbt_ing_taken_s1     (sbt_ing_taken_s1),
+      .sbt_ing_target_s1    (sbt_ing_target_s1),
+      .sbt_ing_priv_s1      (sbt_ing_priv_s1),
+      .sbt_ing_context_s1   (sbt_ing_context_s1),
+      .sbt_ing_cause_s1     (sbt_ing_cause_s1),
+      .sbt_ing_fall_s2      (sbt_ing_fall_s2),
+      .sbt_ing_admit_s1     (sbt_ing_admit_s1),
+      .sbt_ing_mark_ovf_s1  (sbt_ing_mark_ovf_s1),
+      .sbt_ing_mark_stop_s1 (sbt_ing_mark_stop_s1),
+      .sbt_ing_en_rise_s1   (sbt_ing_en_rise_s1),
+      .sbt_ing_va           (sbt_ing_va),
+      .sbt_ing_sync_per     (sbt_ing_sync_per),
+      .sbt_ras_full_s4      (sbt_ras_full_s4),
+      .sbt_ras_full_s5      (sbt_ras_full_s5),
+      .sbt_ras_hit_s5       (sbt_ras_hit_s5),
+      .sbt_bmp_pmap_valid_s5(sbt_bmp_pmap_valid_s5),
+      .sbt_bmp_pmap_count_s5(sbt_bmp_pmap_count_s5),
+      .sbt_bmp_pmap_bits_s5 (sbt_bmp_pmap_bits_s5),
+      .sbt_bmp_map_valid_s5 (sbt_bmp_map_valid_s5),
+      .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s5),
+      .sbt_syn_clear_s3     (sbt_syn_clear_s3),
+      .sbt_syn_push_s3      (sbt_syn_push_s3),
+      .sbt_syn_pop_s3       (sbt_syn_pop_s3),
+      .sbt_syn_fall_s3      (sbt_syn_fall_s3),
+      .sbt_syn_target_s4    (sbt_syn_target_s4),
+      .sbt_syn_bar_s4       (sbt_syn_bar_s4),
+      .sbt_syn_bit_s4       (sbt_syn_bit_s4),
+      .sbt_syn_value_s5     (sbt_syn_value_s5),
+      .sbt_syn_push_s5      (sbt_syn_push_s5),
+      .sbt_syn_entry_s5     (sbt_syn_entry_s5),
+      .sbt_syn_release_s5   (sbt_syn_release_s5),
+      .sbt_syn_hold         (sbt_syn_hold),
+      .sbt_syn_jcount_zero  (sbt_syn_jcount_zero),
+      .ovf_count_gray       (ovf_count_gray)
+  );
+
+  sbt_ras u_ras (
+      .clk_core         (clk_core),
+      .rst_core_n       (rst_core_n),
+      .fabric_reset     (fabric_reset),
+      .sbt_ing_ras      (sbt_ing_ras),
+      .sbt_syn_clear_s3 (sbt_syn_clear_s3),
+      .sbt_syn_push_s3  (sbt_syn_push_s3),
+      .sbt_syn_pop_s3   (sbt_syn_pop_s3),
+      .sbt_syn_fall_s3  (sbt_syn_fall_s3),
+      .sbt_syn_target_s4(sbt_syn_target_s4),
+      .sbt_ras_full_s4  (sbt_ras_full_s4),
+      .sbt_ras_full_s5  (sbt_ras_full_s5),
+      .sbt_ras_hit_s5   (sbt_ras_hit_s5)
+  );
+
+  sbt_bmap u_bmap (
+      .clk_core             (clk_core),
+      .rst_core_n           (rst_core_n),
+      .fabric_reset         (fabric_reset),
+      .sbt_ing_bmap         (sbt_ing_bmap),
+      .sbt_syn_bar_s4       (sbt_syn_bar_s4),
+      .sbt_syn_bit_s4       (sbt_syn_bit_s4),
+      .sbt_syn_value_s5     (sbt_syn_value_s5),
+      .sbt_bmp_pmap_valid_s5(sbt_bmp_pmap_valid_s5),
+      .sbt_bmp_pmap_count_s5(sbt_bmp_pmap_count_s5),
+      .sbt_bmp_pmap_bits_s5 (sbt_bmp_pmap_bits_s5),
+      .sbt_bmp_map_valid_s5 (sbt_bmp_map_valid_s5),
+      .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s5),
+      .sbt_bmp_empty        (sbt_bmp_empty)
+  );
+
+  sbt_evq u_evq (
+      .clk_core        (clk_core),
+      .rst_core_n      (rst_core_n),
+      .fabric_reset    (fabric_reset),
+      .sbt_syn_push_s5 (sbt_syn_push_s5),
+      .sbt_syn_entry_s5(sbt_syn_entry_s5),
+      .evq_pop         (evq_pop),
+      .evq_valid       (evq_valid),
+      .evq_entry       (evq_entry),
+      .sbt_evq_take    (sbt_evq_take),
+      .sbt_evq_count   (sbt_evq_count)
+  );
+
+  assign trigger = 1'b0;
+
+  // IDLE STATUS
+  // Registered because the fabric side samples it through a synchronizer.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      fe_idle <= 1'b1;
+    end else begin
+      fe_idle <= sbt_ing_credits == SBT_EVQ_DEPTH[SBT_CREDIT_W-1:0] &&
+          sbt_evq_count == {SBT_CREDIT_W{1'b0}} && sbt_syn_hold == 4'b0000 &&
+          !sbt_ing_busy && !sbt_ing_admit_s1 && !sbt_ing_mark_ovf_s1 &&
+          !sbt_ing_mark_stop_s1 && sbt_bmp_empty && sbt_syn_jcount_zero;
+    end
+  end
+
+endmodule

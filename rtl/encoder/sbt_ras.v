@@ -1,0 +1,173 @@
+// Circular return stack with run-time depth and in-group forwarding.
+
+module sbt_ras (
+    clk_core,
+    rst_core_n,
+    fabric_reset,
+    sbt_ing_ras,
+    sbt_syn_clear_s3,
+    sbt_syn_push_s3,
+    sbt_syn_pop_s3,
+    sbt_syn_fall_s3,
+    sbt_syn_target_s4,
+    sbt_ras_full_s4,
+    sbt_ras_full_s5,
+    sbt_ras_hit_s5
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared includes, most constants are used by other units.
+  `include "sbt_defs.vh"
+  `include "sbt_fe_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_ADDR_W = SBT_LANES * SBT_ADDR_W;
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire fabric_reset;
+  input wire [SBT_CFG_RAS_W-1:0] sbt_ing_ras;
+  input wire [SBT_LANES-1:0] sbt_syn_clear_s3;
+  input wire [SBT_LANES-1:0] sbt_syn_push_s3;
+  input wire [SBT_LANES-1:0] sbt_syn_pop_s3;
+  input wire [LANE_ADDR_W-1:0] sbt_syn_fall_s3;
+  input wire [LANE_ADDR_W-1:0] sbt_syn_target_s4;
+  output reg [SBT_LANES-1:0] sbt_ras_full_s4;
+  output reg [SBT_LANES-1:0] sbt_ras_full_s5;
+  output reg [SBT_LANES-1:0] sbt_ras_hit_s5;
+
+  reg [SBT_ADDR_W-1:0] sbt_ras_mem[0:SBT_RAS_ENTRIES-1];
+  reg [SBT_RAS_PTR_W-1:0] sbt_ras_ptr_q;
+  reg [SBT_RAS_CNT_W-1:0] sbt_ras_count_q;
+
+  reg [SBT_RAS_PTR_W-1:0] sbt_ras_ptr_s3;
+  reg [SBT_RAS_CNT_W-1:0] sbt_ras_count_s3;
+  reg [SBT_LANES-1:0] sbt_ras_full_s3;
+  reg [SBT_LANES-1:0] sbt_ras_write_s3;
+  reg [SBT_LANES*SBT_RAS_PTR_W-1:0] sbt_ras_rpos_s3;
+  reg [SBT_LANES*SBT_RAS_PTR_W-1:0] sbt_ras_wpos_s3;
+  reg [LANE_ADDR_W-1:0] sbt_ras_pop_s3;
+  reg [LANE_ADDR_W-1:0] sbt_ras_pop_s4;
+  reg [SBT_LANES-1:0] sbt_ras_hit_s4;
+  wire sbt_ras_on;
+
+  assign sbt_ras_on = sbt_ing_ras != {SBT_CFG_RAS_W{1'b0}};
+
+  // POINTER WALK
+  // Entries sit at a five-bit pointer that wraps at 32 whatever the depth.
+  // The count saturates at the depth, so a push on a full stack hides the
+  // oldest entry exactly as overwriting it would.
+  always @(*) begin : p_pointer_walk
+    integer lane;
+    sbt_ras_ptr_s3   = sbt_ras_ptr_q;
+    sbt_ras_count_s3 = sbt_ras_count_q;
+    sbt_ras_full_s3  = {SBT_LANES{1'b0}};
+    sbt_ras_write_s3 = {SBT_LANES{1'b0}};
+    sbt_ras_rpos_s3  = {SBT_LANES * SBT_RAS_PTR_W{1'b0}};
+    sbt_ras_wpos_s3  = {SBT_LANES * SBT_RAS_PTR_W{1'b0}};
+    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+      if (sbt_syn_clear_s3[lane]) begin
+        sbt_ras_count_s3 = {SBT_RAS_CNT_W{1'b0}};
+      end
+      if (sbt_syn_pop_s3[lane] && sbt_ras_on) begin
+        sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3;
+        if (sbt_ras_count_s3 != {SBT_RAS_CNT_W{1'b0}}) begin
+          sbt_ras_full_s3[lane] = 1'b1;
+          sbt_ras_ptr_s3 = sbt_ras_ptr_s3 - 1'b1;
+          sbt_ras_count_s3 = sbt_ras_count_s3 - 1'b1;
+        end
+      end
+      if (sbt_syn_push_s3[lane] && sbt_ras_on) begin
+        sbt_ras_ptr_s3 = sbt_ras_ptr_s3 + 1'b1;
+        sbt_ras_write_s3[lane] = 1'b1;
+        sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3;
+        if (sbt_ras_count_s3 != sbt_ing_ras) begin
+          sbt_ras_count_s3 = sbt_ras_count_s3 + 1'b1;
+        end
+      end
+    end
+  end
+
+  // POP READ WITH FORWARDING
+  always @(*) begin : p_pop_read
+    integer lane;
+    integer older;
+    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+      sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
+          sbt_ras_mem[sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W]];
+      for (older = 0; older < lane; older = older + 1) begin
+        if (sbt_ras_write_s3[older] &&
+            sbt_ras_wpos_s3[older*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] ==
+            sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W]) begin
+          sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
+              sbt_syn_fall_s3[older*SBT_ADDR_W+:SBT_ADDR_W];
+        end
+      end
+    end
+  end
+
+  // STACK UPDATE
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_ras_ptr_q   <= {SBT_RAS_PTR_W{1'b0}};
+      sbt_ras_count_q <= {SBT_RAS_CNT_W{1'b0}};
+    end else if (fabric_reset) begin
+      sbt_ras_ptr_q   <= {SBT_RAS_PTR_W{1'b0}};
+      sbt_ras_count_q <= {SBT_RAS_CNT_W{1'b0}};
+    end else begin
+      sbt_ras_ptr_q   <= sbt_ras_ptr_s3;
+      sbt_ras_count_q <= sbt_ras_count_s3;
+    end
+  end
+
+  always @(posedge clk_core) begin : p_stack_write
+    integer lane;
+    integer entry;
+    for (entry = 0; entry < SBT_RAS_ENTRIES; entry = entry + 1) begin
+      for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+        if (sbt_ras_write_s3[lane] &&
+            sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] == entry[SBT_RAS_PTR_W-1:0]) begin
+          sbt_ras_mem[entry] <= sbt_syn_fall_s3[lane*SBT_ADDR_W+:SBT_ADDR_W];
+        end
+      end
+    end
+  end
+
+  // HIT COMPARE
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_ras_full_s4 <= {SBT_LANES{1'b0}};
+    end else if (fabric_reset) begin
+      sbt_ras_full_s4 <= {SBT_LANES{1'b0}};
+    end else begin
+      sbt_ras_full_s4 <= sbt_ras_full_s3;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    sbt_ras_pop_s4 <= sbt_ras_pop_s3;
+  end
+
+  always @(*) begin : p_hit
+    integer lane;
+    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+      sbt_ras_hit_s4[lane] = sbt_ras_full_s4[lane] &&
+          sbt_ras_pop_s4[lane*SBT_ADDR_W+:SBT_ADDR_W] ==
+          sbt_syn_target_s4[lane*SBT_ADDR_W+:SBT_ADDR_W];
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_ras_full_s5 <= {SBT_LANES{1'b0}};
+      sbt_ras_hit_s5  <= {SBT_LANES{1'b0}};
+    end else if (fabric_reset) begin
+      sbt_ras_full_s5 <= {SBT_LANES{1'b0}};
+      sbt_ras_hit_s5  <= {SBT_LANES{1'b0}};
+    end else begin
+      sbt_ras_full_s5 <= sbt_ras_full_s4;
+      sbt_ras_hit_s5  <= sbt_ras_hit_s4;
+    end
+  end
+
+endmodule
