@@ -1,0 +1,620 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import glob
+import hashlib
+import io
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+DEFAULT_TABLE = "dv/mutants/mutants.csv"
+WORK_DIR = "build/mutants"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status", "note"]
+TABLE_COMMENT = "# Deliberate test bugs. Each row is applied only to a copy of rtl/ under build/mutants/."
+
+# Rows in these states are accepted when they survive.
+ACCEPTED_SURVIVORS = ("equivalent", "waived")
+
+# Build directories that do not depend on the RTL and are shared with every copy.
+SHARED_BUILD = ("prog", "tools", "tb/retire")
+
+# OPERATORS
+OPERATORS = [
+    "eq_to_ne",
+    "ne_to_eq",
+    "and_to_or",
+    "or_to_and",
+    "xor_to_or",
+    "add_to_sub",
+    "sub_to_add",
+    "lt_to_le",
+    "le_to_lt",
+    "gt_to_ge",
+    "ge_to_gt",
+    "shift_swap",
+    "invert_condition",
+    "drop_not",
+    "constant_off_by_one",
+    "drop_reset_assignment",
+]
+
+BINARY_SWAPS = {
+    "eq_to_ne": [(" == ", " != ")],
+    "ne_to_eq": [(" != ", " == ")],
+    "and_to_or": [(" && ", " || "), (" & ", " | ")],
+    "or_to_and": [(" || ", " && "), (" | ", " & ")],
+    "xor_to_or": [(" ^ ", " | ")],
+    "add_to_sub": [(" + ", " - ")],
+    "sub_to_add": [(" - ", " + ")],
+    "lt_to_le": [(" < ", " <= ")],
+    "gt_to_ge": [(" > ", " >= ")],
+    "ge_to_gt": [(" >= ", " > ")],
+    "shift_swap": [(" << ", " >> "), (" >> ", " << ")],
+}
+
+CONTROL_WORDS = {
+    "valid", "ready", "enable", "en", "state", "stall", "flush", "full", "empty",
+    "req", "grant", "ack", "busy", "idle", "credit", "credits", "sel", "start",
+    "stop", "wrap", "err", "error", "drop", "mark", "clear", "restart", "last",
+    "first", "done", "pending", "hold", "push", "pop", "hit", "miss", "admit",
+    "accept", "issue", "fire", "load", "we", "wen", "ren", "ce", "kill",
+}
+
+DECLARATION_START = re.compile(
+    r"^(module|endmodule|input|output|inout|reg|integer|genvar|localparam|parameter|"
+    r"function|endfunction|task|endtask|generate|endgenerate|begin|end|endcase|else|"
+    r"default|initial|always|`)\b"
+)
+SKIP_TEXT = re.compile(r"\$(display|write|error|fatal|warning|info|finish|stop)|\bassert\b|verilator|synopsys")
+RESET_IF = re.compile(r"\bif\s*\(\s*!\s*\w*rst\w*\s*\)")
+SIZED_DECIMAL = re.compile(r"\b(\d+)'d(\d+)\b")
+ASSIGN_LHS = re.compile(
+    r"^(?:assign\s+|wire\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?([A-Za-z_]\w*)(?:\s*\[[^\]]*\])*\s*(?:<=|=)(?!=)"
+)
+
+
+def split_comment(text):
+    index = text.find("//")
+    if index < 0:
+        return text, ""
+    return text[:index], text[index:]
+
+
+def in_range_select(code, position):
+    # Bounds of a part select set a width, so a fault there only breaks the build.
+    opened = code.rfind("[", 0, position)
+    if opened < 0 or code.rfind("]", 0, position) > opened:
+        return False
+    closed = code.find("]", position)
+    return closed >= 0 and ":" in code[opened:closed]
+
+
+def paren_depth(code, position):
+    depth = 0
+    for char in code[:position]:
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+    return depth
+
+
+def nonblocking_sites(code):
+    # The first depth-0 <= of a statement is an assignment, not a compare.
+    sites = set()
+    for match in re.finditer(r" <= ", code):
+        if paren_depth(code, match.start()) == 0:
+            sites.add(match.start())
+    return sites
+
+
+def condition_span(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    start = match.end() - 1
+    depth = 0
+    for index in range(start, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return start + 1, index
+    return None
+
+
+def operator_sites(operator, code, in_reset):
+    """Return (start, end, replacement) edits that the operator can make in code."""
+    sites = []
+    if operator in BINARY_SWAPS:
+        for old, new in BINARY_SWAPS[operator]:
+            for match in re.finditer(re.escape(old), code):
+                if not in_range_select(code, match.start()):
+                    sites.append((match.start(), match.end(), new))
+    elif operator == "le_to_lt":
+        assignment_sites = nonblocking_sites(code)
+        for match in re.finditer(r" <= ", code):
+            if match.start() not in assignment_sites:
+                sites.append((match.start(), match.end(), " < "))
+    elif operator == "invert_condition":
+        span = condition_span(code)
+        if span and "rst" not in code[span[0]:span[1]]:
+            sites.append((span[0], span[1], "!(" + code[span[0]:span[1]] + ")"))
+    elif operator == "drop_not":
+        for match in re.finditer(r"!(?!=)(?=[A-Za-z_(])", code):
+            following = code[match.end():]
+            if re.match(r"\w*rst", following):
+                continue
+            sites.append((match.start(), match.end(), ""))
+    elif operator == "constant_off_by_one":
+        for match in SIZED_DECIMAL.finditer(code):
+            width, value = int(match.group(1)), int(match.group(2))
+            changed = value + 1 if value + 1 < (1 << width) else value - 1
+            sites.append((match.start(), match.end(), "%d'd%d" % (width, changed)))
+        for match in re.finditer(r"\b1'b([01])\b", code):
+            sites.append((match.start(), match.end(), "1'b%d" % (1 - int(match.group(1)))))
+    elif operator == "drop_reset_assignment":
+        if in_reset and ASSIGN_LHS.match(code.strip()):
+            sites.append((0, len(code), ""))
+    return sites
+
+
+def stable_index(count, *parts):
+    digest = hashlib.sha256("\0".join(str(p) for p in parts).encode()).digest()
+    return int.from_bytes(digest[:8], "big") % count
+
+
+def line_class(code):
+    stripped = code.strip()
+    if re.search(r"\b(if|case|casez|casex)\b", stripped):
+        return "control"
+    match = ASSIGN_LHS.match(stripped)
+    if match:
+        tokens = match.group(1).lower().split("_")
+        if any(token in CONTROL_WORDS for token in tokens) or "state" in match.group(1).lower():
+            return "control"
+    return "data"
+
+
+def candidate_lines(path):
+    """Yield (line number, stripped text, code, in_reset) for lines that may carry a fault."""
+    with open(os.path.join(ROOT, path)) as handle:
+        lines = handle.read().split("\n")
+    in_block_comment = False
+    reset_depth = None
+    for number, text in enumerate(lines, start=1):
+        raw = text
+        if in_block_comment:
+            if "*/" not in raw:
+                continue
+            raw = raw[raw.index("*/") + 2:]
+            in_block_comment = False
+        raw = re.sub(r"/\*.*?\*/", "", raw)
+        if "/*" in raw:
+            raw = raw[:raw.index("/*")]
+            in_block_comment = True
+        code, _ = split_comment(raw)
+        stripped = code.strip()
+
+        in_reset = reset_depth is not None
+        if reset_depth is not None:
+            for keyword in re.findall(r"\b(begin|end)\b", code):
+                reset_depth += 1 if keyword == "begin" else -1
+                if reset_depth == 0:
+                    reset_depth = None
+                    break
+        if RESET_IF.search(code) and re.search(r"\bbegin\b", code):
+            reset_depth = 1
+
+        if not stripped or SKIP_TEXT.search(text) or "/*" in text or "*/" in text:
+            continue
+        if DECLARATION_START.match(stripped) and "=" not in stripped:
+            continue
+        if re.match(r"^(localparam|parameter|input|output|inout)\b", stripped):
+            continue
+        yield number, text.strip(), code, in_reset
+
+
+def mutations_for(code, in_reset):
+    """Return the code without indentation and the sites of each operator that applies."""
+    body = code.strip()
+    result = {}
+    for operator in OPERATORS:
+        sites = operator_sites(operator, body, in_reset)
+        if sites:
+            result[operator] = sites
+    return body, result
+
+
+def choose_edit(edits, seed, path, text):
+    operators = [operator for operator in OPERATORS if operator in edits]
+    operator = operators[stable_index(len(operators), seed, path, text, "operator")]
+    sites = edits[operator]
+    start, end, replacement = sites[stable_index(len(sites), seed, path, text, "site")]
+    return operator, start, end, replacement
+
+
+def apply_edit(text, body, edit):
+    operator, start, end, replacement = edit
+    if operator == "drop_reset_assignment":
+        return ""
+    mutated = body[:start] + replacement + body[end:]
+    return text.replace(body, mutated, 1)
+
+
+# TABLE
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, newline="") as handle:
+        content = [line for line in handle if not line.startswith("#")]
+    for row in csv.DictReader(content):
+        rows.append(row)
+    return rows
+
+
+def write_table(path, rows):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    buffer = io.StringIO()
+    writer = csv.DictWriter(buffer, fieldnames=COLUMNS, lineterminator="\n")
+    writer.writeheader()
+    for row in rows:
+        writer.writerow({key: row.get(key, "") for key in COLUMNS})
+    with open(path, "w", newline="") as handle:
+        handle.write(TABLE_COMMENT + "\n")
+        handle.write(buffer.getvalue())
+
+
+def next_id(rows):
+    numbers = [int(row["id"][1:]) for row in rows if re.match(r"^M\d+$", row["id"])]
+    return max(numbers, default=0) + 1
+
+
+# DRAW
+def random_source(path, seed, size=1 << 20):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        counter = 0
+        written = 0
+        while written < size:
+            block = hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest()
+            handle.write(block)
+            written += len(block)
+            counter += 1
+
+
+def shuf_pick(keys, count, source, list_path):
+    if count <= 0 or not keys:
+        return []
+    with open(list_path, "w") as handle:
+        handle.write("\n".join(keys) + "\n")
+    output = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + source, list_path],
+        check=True, capture_output=True, text=True,
+    ).stdout
+    return [line for line in output.split("\n") if line]
+
+
+def command_draw(args):
+    table = os.path.join(ROOT, args.table)
+    rows = read_table(table)
+    files = []
+    for pattern in args.files:
+        files.extend(sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, pattern))))
+    files = sorted(set(f for f in files if f.endswith(".v")))
+    if not files:
+        sys.exit("draw: no RTL file matches %s" % " ".join(args.files))
+
+    taken = {(row["file"], row["old"]) for row in rows}
+    candidates = {"control": {}, "data": {}}
+    for path in files:
+        for number, text, code, in_reset in candidate_lines(path):
+            if (path, text) in taken:
+                continue
+            body, edits = mutations_for(code, in_reset)
+            if not edits:
+                continue
+            key = "%s:%d" % (path, number)
+            candidates[line_class(code)][key] = (path, number, text, body, edits)
+
+    work = os.path.join(ROOT, WORK_DIR, "draw")
+    source = os.path.join(work, "random_%s_%s.bin" % (args.unit, args.seed))
+    random_source(source, "%s:%s" % (args.seed, args.unit))
+
+    want_control = (args.count + 1) // 2
+    want_data = args.count // 2
+    have_control = len(candidates["control"])
+    have_data = len(candidates["data"])
+    if have_control < want_control:
+        want_data += want_control - have_control
+        want_control = have_control
+    if have_data < want_data:
+        want_control = min(have_control, want_control + want_data - have_data)
+        want_data = have_data
+    if want_control + want_data < args.count:
+        print("draw: only %d candidate lines for %d rows" % (want_control + want_data, args.count))
+
+    picked = []
+    for kind, want in (("control", want_control), ("data", want_data)):
+        keys = sorted(candidates[kind], key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
+        chosen = shuf_pick(keys, want, source, os.path.join(work, "%s_%s.txt" % (args.unit, kind)))
+        picked.extend((kind, candidates[kind][key]) for key in chosen)
+
+    number = next_id(rows)
+    added = []
+    for kind, (path, line, text, body, edits) in picked:
+        edit = choose_edit(edits, args.seed, path, text)
+        row = {
+            "id": "M%03d" % number,
+            "unit": args.unit,
+            "file": path,
+            "line": str(line),
+            "old": text,
+            "new": apply_edit(text, body, edit),
+            "operator": edit[0],
+            "class": kind,
+            "test": args.test,
+            "status": "new",
+            "note": "",
+        }
+        added.append(row)
+        number += 1
+
+    if args.dry_run:
+        write_rows(sys.stdout, added)
+        return 0
+    write_table(table, rows + added)
+    print("draw: %d rows added to %s" % (len(added), args.table))
+    write_rows(sys.stdout, added)
+    return 0
+
+
+def write_rows(stream, rows):
+    writer = csv.DictWriter(stream, fieldnames=COLUMNS, lineterminator="\n")
+    writer.writeheader()
+    for row in rows:
+        writer.writerow(row)
+
+
+# RUN
+def locate(row, root):
+    """Return the current line number of a row's old text, or None when the line is gone."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    recorded = int(row["line"])
+    if 0 < recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
+        return recorded
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda n: abs(n - recorded))
+
+
+def make_copy(copy_dir, row=None, line=None):
+    if os.path.exists(copy_dir):
+        shutil.rmtree(copy_dir)
+    os.makedirs(copy_dir)
+    for entry in os.listdir(ROOT):
+        if entry in ("rtl", "build", ".git"):
+            continue
+        os.symlink(os.path.join(ROOT, entry), os.path.join(copy_dir, entry))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy_dir, "rtl"), symlinks=True)
+    os.makedirs(os.path.join(copy_dir, "build"))
+    for name in SHARED_BUILD:
+        shared = os.path.join(ROOT, "build", name)
+        if os.path.isdir(shared):
+            link = os.path.join(copy_dir, "build", name)
+            os.makedirs(os.path.dirname(link), exist_ok=True)
+            os.symlink(shared, link)
+    if row is None:
+        return
+    path = os.path.join(copy_dir, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    original = lines[line - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[line - 1] = indent + row["new"] if row["new"] else ""
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+BUILD_ERROR = re.compile(
+    r"^%Error: Exiting due to|^%Error(-\w+)?: [^\s:]+:\d+:\d+: |^\S+:\d+: syntax error|I give up\.",
+    re.MULTILINE,
+)
+
+
+def run_test(copy_dir, test, timeout, log_path):
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    command = ["make", "--no-print-directory", "-C", copy_dir] + test.split()
+    start = time.time()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            timed_out = True
+    elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    return code, timed_out, elapsed, text
+
+
+def command_run(args):
+    table = os.path.join(ROOT, args.table)
+    rows = read_table(table)
+    selected = [row for row in rows
+                if (not args.unit or row["unit"] in args.unit) and (not args.id or row["id"] in args.id)]
+    if not selected:
+        print("run: no mutant selected from %s" % args.table, file=sys.stderr)
+        return 1
+
+    work = os.path.join(ROOT, WORK_DIR)
+    logs = os.path.join(work, "logs")
+    os.makedirs(logs, exist_ok=True)
+
+    # Every test must pass on the unchanged RTL before its mutants mean anything.
+    budgets = {}
+    failed_baseline = set()
+    for test in sorted({row["test"] for row in selected}):
+        copy_dir = os.path.join(work, "baseline")
+        make_copy(copy_dir)
+        log_path = os.path.join(logs, "baseline_%s.log" % re.sub(r"\W+", "_", test))
+        code, timed_out, elapsed, _ = run_test(copy_dir, test, args.baseline_timeout, log_path)
+        if code != 0:
+            print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
+                                                       os.path.relpath(log_path, ROOT)))
+            failed_baseline.add(test)
+        else:
+            budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
+            print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]))
+        if not args.keep:
+            shutil.rmtree(copy_dir)
+
+    results = []
+    for row in selected:
+        line = locate(row, ROOT)
+        start = time.time()
+        if row["test"] in failed_baseline:
+            status = "no-baseline"
+        elif line is None:
+            status = "gone"
+        else:
+            copy_dir = os.path.join(work, row["id"])
+            make_copy(copy_dir, row, line)
+            log_path = os.path.join(logs, "%s.log" % row["id"])
+            code, timed_out, _, text = run_test(copy_dir, row["test"], budgets[row["test"]], log_path)
+            if timed_out:
+                status = "timeout"
+            elif code == 0:
+                status = "survived"
+            elif BUILD_ERROR.search(text):
+                status = "build-error"
+            else:
+                status = "killed"
+            if not args.keep:
+                shutil.rmtree(copy_dir)
+        elapsed = time.time() - start
+        results.append((row, line, status, elapsed))
+        print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
+                                                        elapsed, row["file"], line or row["line"]))
+
+    with open(os.path.join(work, "results.csv"), "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "test", "result", "seconds", "line"])
+        for row, line, status, elapsed in results:
+            writer.writerow([row["id"], row["unit"], row["test"], status, "%.0f" % elapsed, line or ""])
+
+    bad = [(row, status) for row, _, status, _ in results
+           if status != "killed" and not (status == "survived" and row["status"] in ACCEPTED_SURVIVORS)]
+    killed = sum(1 for _, _, status, _ in results if status == "killed")
+    print("mutants: %d run, %d killed, %d not accepted" % (len(results), killed, len(bad)))
+
+    if args.record:
+        by_id = {row["id"]: (status, line) for row, line, status, _ in results}
+        for row in rows:
+            if row["id"] in by_id:
+                status, line = by_id[row["id"]]
+                if line:
+                    row["line"] = str(line)
+                if status == "no-baseline":
+                    continue
+                if not (status == "survived" and row["status"] in ACCEPTED_SURVIVORS):
+                    row["status"] = status
+        write_table(table, rows)
+    return 1 if bad else 0
+
+
+def command_check(args):
+    rows = read_table(os.path.join(ROOT, args.table))
+    problems = 0
+    for row in rows:
+        missing = [key for key in COLUMNS[:10] if key != "new" and not row.get(key)]
+        line = locate(row, ROOT)
+        if missing:
+            print("%s: empty %s" % (row["id"], ", ".join(missing)))
+            problems += 1
+        if line is None:
+            print("%s: line gone from %s" % (row["id"], row["file"]))
+            problems += 1
+        elif line != int(row["line"]):
+            print("%s: moved from line %s to %d" % (row["id"], row["line"], line))
+        if row["status"] in ("build-error", "gone"):
+            print("%s: recorded as %s, so it leaves the table with prune" % (row["id"], row["status"]))
+            problems += 1
+        if row["status"] in ACCEPTED_SURVIVORS and not row["note"]:
+            print("%s: %s without a reason in note" % (row["id"], row["status"]))
+            problems += 1
+    waived = sum(1 for row in rows if row["status"] == "waived")
+    if waived > 2:
+        print("%d waived rows, at most 2 are allowed" % waived)
+        problems += 1
+    print("check: %d rows, %d problems" % (len(rows), problems))
+    return 1 if problems else 0
+
+
+def command_prune(args):
+    table = os.path.join(ROOT, args.table)
+    rows = read_table(table)
+    kept = []
+    for row in rows:
+        gone = locate(row, ROOT) is None
+        if row["status"] == "build-error" or gone:
+            print("prune: %s leaves the table (%s)" % (row["id"], "line gone" if gone else "does not build"))
+        else:
+            kept.append(row)
+    write_table(table, kept)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL fault table and runner.")
+    common = argparse.ArgumentParser(add_help=False)
+    common.add_argument("--table", default=DEFAULT_TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw = commands.add_parser("draw", parents=[common], help="append new rows drawn with shuf")
+    draw.add_argument("--unit", required=True)
+    draw.add_argument("--count", type=int, required=True)
+    draw.add_argument("--files", nargs="+", required=True, help="RTL file globs of the unit")
+    draw.add_argument("--test", required=True, help="make target and variables that catch the fault")
+    draw.add_argument("--seed", default="1")
+    draw.add_argument("--dry-run", action="store_true", help="print the rows without adding them")
+
+    run = commands.add_parser("run", parents=[common], help="apply each row to a copy and run its test")
+    run.add_argument("--unit", action="append")
+    run.add_argument("--id", action="append")
+    run.add_argument("--record", action="store_true", help="write the results into the status column")
+    run.add_argument("--keep", action="store_true", help="keep the copies")
+    run.add_argument("--min-timeout", type=float, default=120.0)
+    run.add_argument("--timeout-factor", type=float, default=4.0)
+    run.add_argument("--baseline-timeout", type=float, default=1800.0)
+
+    commands.add_parser("check", parents=[common], help="check that every row still applies")
+    commands.add_parser("prune", parents=[common], help="drop rows that do not build or whose line is gone")
+
+    args = parser.parse_args()
+    handler = {"draw": command_draw, "run": command_run, "check": command_check, "prune": command_prune}
+    return handler[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
