@@ -199,6 +199,36 @@ module tb_sbt_bmap;
     else failed++;
   endtask
 
+  // Core reset in mid-traffic: every valid output must drop at once and stay
+  // low while the reset is held, and the map must restart empty.
+  task automatic reset_phase(int length);
+    random_phase(length, 60, 90);
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      step(4'b1111, 4'b1111, Lanes'($urandom));
+    end
+    #0.3;
+    rst_core_n = 1'b0;
+    phase_errors = 0;
+    repeat (3) begin
+      @(negedge clk_core);
+      checks++;
+      if (sbt_bmp_pmap_valid_s5 != '0 || sbt_bmp_map_valid_s5 != '0) begin
+        $display("MISMATCH reset: pmap_valid %b map_valid %b while in reset",
+                 sbt_bmp_pmap_valid_s5, sbt_bmp_map_valid_s5);
+        errors++;
+        phase_errors++;
+      end
+    end
+    sbt_syn_bar_s4 = '0;
+    sbt_syn_bit_s4 = '0;
+    pending_valid = 1'b0;
+    @(negedge clk_core);
+    rst_core_n = 1'b1;
+    if (phase_errors == 0) passed++;
+    else failed++;
+    random_phase(length, 15, 60);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -207,6 +237,7 @@ module tb_sbt_bmap;
     rst_core_n = 1'b1;
 
     straddle_phase();
+    reset_phase(7);
     for (int length = 1; length <= SBT_MAP_W; length++) begin
       random_phase(length, 15, 60);
     end
