@@ -36,6 +36,10 @@ enc_idle        out   1      nothing held, no open map and no jump count
 ovf_count_gray  out   32     OVF packets sent, gray coded, registered
 ==============  ====  =====  ================================================
 
+When a STOP is owed, ``enc_idle`` falls within 4 core cycles of
+``hart_enable`` falling and stays low until the STOP and its padding are
+in the FIFO.
+
 The configuration inputs are held stable by the register file while the
 hart is enabled. The encoder samples them in the cycle its
 ``hart_enable`` rises. While ``fabric_reset`` is high the encoder clears

@@ -172,7 +172,9 @@ Every transfer completes with PSLVERR low, except those below, which
 complete with PSLVERR high and change nothing:
 
 * an address that holds no register (including HART_CFG and OVF_COUNT of
-  absent harts and 0x01000 to 0x0FFFF)
+  absent harts, 0x01000 to 0x0FFFF, and window addresses at or above
+  BUF_BYTES)
+* an address whose bits 1:0 are not 0
 * a write to a read-only register or to the buffer window
 * a write whose PSTRB is not 1111
 * a write of HART_CFG[h] while CTRL.EN and HART_EN bit h are both set,
@@ -292,7 +294,7 @@ segment whose index frame is written, so it advances in steps of 512.
 With WRAP set the buffer is circular and WRAPPED is set when SINK_WPTR
 returns to 0. With WRAP clear the sink stops when the buffer is full,
 sets FULL, and the funnel then discards every frame, so no hart stalls on
-a full sink.
+a full sink. SINK_WPTR then reads BUF_BYTES.
 
 An APB read of window address 0x10000 + x returns the 32-bit word at byte
 offset x of the buffer, little-endian. The window is read-only. A read
@@ -346,7 +348,16 @@ so no APB transfer completes, and the AXI outputs are idle. The AXI port
 is assumed to be reset with its interconnect.
 
 A record group presented in the first core cycle after the core domain
-has left reset is handled normally. An APB transfer whose setup phase
+has left reset is decided normally. While the hart's enable and the FIFO
+reset handshake resynchronize, groups are decided as not traced, and
+tracing resumes, with the restart SYNC, within 32 core cycles of the core
+domain leaving reset.
+
+Until both sides of a hart's crossing are up, which takes about 20 core
+cycles at the nominal clocks, its FIFO reports no free space and its
+encoder sees its enable low. STATUS.IDLE can read 0 for a few cycles after
+a fabric reset. The reset handshake assumes that neither clock runs more
+than 2.5 times faster than the other. An APB transfer whose setup phase
 falls while the fabric domain is leaving reset waits with PREADY low and
 then completes normally.
 

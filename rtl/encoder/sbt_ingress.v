@@ -153,7 +153,7 @@ module sbt_ingress (
       sbt_ing_enable_s1 <= 1'b0;
       sbt_ing_first_q   <= 1'b1;
     end else begin
-      sbt_ing_valid_s1  <= fabric_reset ? {SBT_LANES{1'b0}} : rt_valid;
+      sbt_ing_valid_s1  <= rt_valid;
       sbt_ing_enable_s1 <= hart_enable & ~fabric_reset;
       sbt_ing_first_q   <= 1'b0;
     end
@@ -175,11 +175,13 @@ module sbt_ingress (
   assign sbt_ing_credit_ovf = sbt_ing_credits >= SBT_OVF_CREDITS;
   assign sbt_ing_fifo_ok = fifo_free >= sbt_ing_ovf_space;
 
-  assign sbt_ing_present_s1 = (|sbt_ing_valid_s1) & ~fabric_reset;
+  // A group that meets a fabric reset is still decided, as not traced, so the
+  // decision log pairs with every presented group.
+  assign sbt_ing_present_s1 = |sbt_ing_valid_s1;
   assign sbt_ing_admit_s1 = sbt_ing_present_s1 & sbt_ing_session_q & ~sbt_ing_drop_q &
-      sbt_ing_credit_any;
+      sbt_ing_credit_any & ~fabric_reset;
   assign sbt_ing_drop_s1 = sbt_ing_present_s1 & sbt_ing_session_q &
-      (sbt_ing_drop_q | ~sbt_ing_credit_any);
+      (sbt_ing_drop_q | ~sbt_ing_credit_any) & ~fabric_reset;
   assign sbt_ing_mark_ovf_s1 = sbt_ing_drop_q & sbt_ing_credit_ovf & sbt_ing_fifo_ok &
       ~fabric_reset;
   assign sbt_ing_mark_stop_s1 = sbt_ing_stop_pend_q & ~sbt_ing_drop_q & sbt_ing_credit_any &

@@ -1,0 +1,35 @@
+module sbt_sync_cell #(
+    parameter WIDTH = 1,
+    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [WIDTH-1:0] d,
+    output wire [WIDTH-1:0] q
+);
+
+  reg  [WIDTH-1:0] sync_meta;
+  reg  [WIDTH-1:0] sync_out;
+  reg  [WIDTH-1:0] d_last_step;
+  // A bit that changed in the solver step before the sampling edge may
+  // resolve to its old value and take the new one a cycle later.
+  wire [WIDTH-1:0] sync_late = $anyseq;
+  wire [WIDTH-1:0] sync_hold = sync_late & (d ^ d_last_step) & (d ^ sync_meta);
+
+  always @($global_clock) begin
+    d_last_step <= d;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_meta <= RESET_VALUE;
+      sync_out  <= RESET_VALUE;
+    end else begin
+      sync_meta <= (sync_meta & sync_hold) | (d & ~sync_hold);
+      sync_out  <= sync_meta;
+    end
+  end
+
+  assign q = sync_out;
+
+endmodule

@@ -1,0 +1,7 @@
+FORMAL_DIR := build/formal
+
+.PHONY: formal-fifo
+formal-fifo:
+	@mkdir -p $(FORMAL_DIR)
+	cd formal/fifo && sby -f sbt_fifo.sby -d ../../$(FORMAL_DIR)/fifo_bmc bmc
+	cd formal/fifo && sby -f sbt_fifo.sby -d ../../$(FORMAL_DIR)/fifo_cover cover

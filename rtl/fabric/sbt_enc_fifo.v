@@ -1,0 +1,419 @@
+// Encoder FIFO of one hart, written on clk_core and read on clk_fabric.
+
+module sbt_enc_fifo (
+    clk_core,
+    rst_core_n,
+    hart_enable,
+    fabric_reset,
+    fifo_free,
+    fifo_wr_valid,
+    fifo_wr_data,
+    fifo_wr_entry,
+    enc_idle,
+    ovf_count_gray,
+    clk_fabric,
+    rst_fabric_n,
+    fifo_enable,
+    fifo_done,
+    frame_valid,
+    frame_ready,
+    frame_data,
+    frame_entry,
+    ovf_count
+);
+
+  // Shared include files declare more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  `include "sbt_fab_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter ADDR_W = SBT_FIFO_PTR_W;
+
+  localparam PTR_W = ADDR_W + 1;
+  localparam FLAGS = 1 << (ADDR_W - 1);
+  localparam [PTR_W-1:0] DEPTH = 1 << ADDR_W;
+  localparam RAM_ADDR_W = SBT_FIFO_PTR_W;
+  localparam STAGE_W = 3;
+  localparam [STAGE_W-1:0] STAGE_WORDS = 3'd4;
+
+  // CORE SIDE
+  input wire clk_core;
+  input wire rst_core_n;
+  output wire hart_enable;
+  output wire fabric_reset;
+  output wire [SBT_FAB_FREE_W-1:0] fifo_free;
+  input wire fifo_wr_valid;
+  input wire [SBT_WORD_W-1:0] fifo_wr_data;
+  input wire fifo_wr_entry;
+  input wire enc_idle;
+  input wire [SBT_FAB_OVF_COUNT_W-1:0] ovf_count_gray;
+
+  // FABRIC SIDE
+  input wire clk_fabric;
+  input wire rst_fabric_n;
+  input wire fifo_enable;  // CTRL.EN and the HART_EN bit
+  output wire fifo_done;  // stopped, with nothing left in this hart's path
+  output wire frame_valid;
+  input wire frame_ready;
+  output wire [SBT_FRAME_W-1:0] frame_data;
+  output wire frame_entry;
+  output reg [SBT_FAB_OVF_COUNT_W-1:0] ovf_count;
+
+  wire                           sbt_fifo_wr_up;
+  wire                           sbt_fifo_wr_seen;
+  wire                           sbt_fifo_wr_peer_up;
+  wire                           sbt_fifo_wr_active;
+  wire                           sbt_fifo_wr_enable_sync;
+  wire                           sbt_fifo_wr_enable;
+  wire [              PTR_W-1:0] sbt_fifo_wr_rd_gray;
+  reg  [              PTR_W-1:0] sbt_fifo_wr_rd_ptr;
+  reg  [              PTR_W-1:0] sbt_fifo_wr_ptr;
+  reg  [              PTR_W-1:0] sbt_fifo_wr_gray;
+  reg  [     SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free;
+  reg  [              FLAGS-1:0] sbt_fifo_entry_flags;
+  reg  [    SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
+  reg                            sbt_fifo_wr_busy;
+  wire                           sbt_fifo_wr_accept;
+  wire [              PTR_W-1:0] sbt_fifo_wr_next;
+  wire                           sbt_fifo_wr_drained;
+  wire [              PTR_W-1:0] sbt_fifo_wr_rd_bin;
+  wire [              PTR_W-1:0] sbt_fifo_rd_wr_bin;
+  wire [              PTR_W-1:0] sbt_fifo_rd_next;
+  wire [SBT_FAB_OVF_COUNT_W-1:0] sbt_fifo_rd_ovf_bin;
+  wire [              PTR_W-1:0] sbt_fifo_wr_free_words;
+  wire [     SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
+  wire [         RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
+  wire [         RAM_ADDR_W-1:0] sbt_fifo_rd_addr;
+
+  wire                           sbt_fifo_rd_up;
+  wire                           sbt_fifo_rd_seen;
+  wire                           sbt_fifo_rd_peer_up;
+  wire                           sbt_fifo_rd_active;
+  wire                           sbt_fifo_rd_busy;
+  wire [              PTR_W-1:0] sbt_fifo_rd_wr_gray;
+  wire [SBT_FAB_OVF_COUNT_W-1:0] sbt_fifo_rd_ovf_gray;
+  reg  [              PTR_W-1:0] sbt_fifo_rd_wr_ptr;
+  reg  [              PTR_W-1:0] sbt_fifo_rd_ptr;
+  reg  [              PTR_W-1:0] sbt_fifo_rd_gray;
+  reg                            sbt_fifo_rd_en_req;
+  reg  [            STAGE_W-1:0] sbt_fifo_stage_words;
+  reg                            sbt_fifo_rd_valid_s1;
+  reg                            sbt_fifo_rd_odd_s1;
+  reg                            sbt_fifo_rd_entry_s1;
+  reg  [         SBT_WORD_W-1:0] sbt_fifo_stage_low;
+  reg                            sbt_fifo_stage_low_entry;
+  reg  [                    1:0] sbt_fifo_stage_count;
+  reg  [        SBT_FRAME_W-1:0] sbt_fifo_stage_head;
+  reg                            sbt_fifo_stage_head_entry;
+  reg  [        SBT_FRAME_W-1:0] sbt_fifo_stage_next;
+  reg                            sbt_fifo_stage_next_entry;
+  wire [         SBT_WORD_W-1:0] sbt_fifo_rd_data_s1;
+  wire                           sbt_fifo_rd_issue;
+  wire                           sbt_fifo_stage_push;
+  wire                           sbt_fifo_stage_pop;
+  wire [        SBT_FRAME_W-1:0] sbt_fifo_stage_frame;
+
+  // RESET HANDSHAKE
+  sbt_reset_bridge u_wr_bridge (
+      .clk           (clk_core),
+      .rst_n         (rst_core_n),
+      .peer_up       (sbt_fifo_rd_up),
+      .peer_seen     (sbt_fifo_rd_seen),
+      .bridge_up     (sbt_fifo_wr_up),
+      .bridge_seen   (sbt_fifo_wr_seen),
+      .bridge_peer_up(sbt_fifo_wr_peer_up),
+      .bridge_active (sbt_fifo_wr_active)
+  );
+
+  sbt_reset_bridge u_rd_bridge (
+      .clk           (clk_fabric),
+      .rst_n         (rst_fabric_n),
+      .peer_up       (sbt_fifo_wr_up),
+      .peer_seen     (sbt_fifo_wr_seen),
+      .bridge_up     (sbt_fifo_rd_up),
+      .bridge_seen   (sbt_fifo_rd_seen),
+      .bridge_peer_up(sbt_fifo_rd_peer_up),
+      .bridge_active (sbt_fifo_rd_active)
+  );
+
+  assign fabric_reset = ~sbt_fifo_wr_peer_up;
+
+  // STORAGE
+  // A shallower FIFO (ADDR_W below the macro's) is only built for the proof.
+  generate
+    if (ADDR_W < RAM_ADDR_W) begin : g_short
+      assign sbt_fifo_wr_addr = {{(RAM_ADDR_W - ADDR_W) {1'b0}}, sbt_fifo_wr_ptr[ADDR_W-1:0]};
+      assign sbt_fifo_rd_addr = {{(RAM_ADDR_W - ADDR_W) {1'b0}}, sbt_fifo_rd_ptr[ADDR_W-1:0]};
+    end else begin : g_full
+      assign sbt_fifo_wr_addr = sbt_fifo_wr_ptr[ADDR_W-1:0];
+      assign sbt_fifo_rd_addr = sbt_fifo_rd_ptr[ADDR_W-1:0];
+    end
+    if (PTR_W < SBT_FAB_FREE_W) begin : g_free_pad
+      assign sbt_fifo_wr_free_next = {{(SBT_FAB_FREE_W - PTR_W) {1'b0}}, sbt_fifo_wr_free_words};
+    end else begin : g_free_fit
+      assign sbt_fifo_wr_free_next = sbt_fifo_wr_free_words;
+    end
+  endgenerate
+
+  sbt_ram_2c u_ram (
+      .wr_clk   (clk_core),
+      .wr_enable(sbt_fifo_wr_accept),
+      .wr_addr  (sbt_fifo_wr_addr),
+      .wr_data  (fifo_wr_data),
+      .rd_clk   (clk_fabric),
+      .rd_enable(sbt_fifo_rd_issue),
+      .rd_addr  (sbt_fifo_rd_addr),
+      .rd_data  (sbt_fifo_rd_data_s1)
+  );
+
+  // ENABLE TO THE ENCODER
+  sbt_sync_cell u_enable_sync (
+      .clk  (clk_core),
+      .rst_n(rst_core_n),
+      .d    (sbt_fifo_rd_en_req),
+      .q    (sbt_fifo_wr_enable_sync)
+  );
+
+  // The encoder only sees the enable once both sides are up, because a
+  // request synchronized before the fabric noticed a core reset is stale.
+  assign sbt_fifo_wr_enable = sbt_fifo_wr_enable_sync & sbt_fifo_wr_active;
+  assign hart_enable = sbt_fifo_wr_enable;
+
+  // CORE DRAIN STATE
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_drain_count <= SBT_FAB_DRAIN_SETTLE;
+    end else if (sbt_fifo_wr_enable) begin
+      sbt_fifo_wr_drain_count <= {SBT_FAB_DRAIN_W{1'b0}};
+    end else if (sbt_fifo_wr_drain_count != SBT_FAB_DRAIN_SETTLE) begin
+      sbt_fifo_wr_drain_count <= sbt_fifo_wr_drain_count + 1'b1;
+    end
+  end
+
+  assign sbt_fifo_wr_drained = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle &
+      (sbt_fifo_wr_ptr == sbt_fifo_wr_rd_ptr);
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_busy <= 1'b0;
+    end else begin
+      sbt_fifo_wr_busy <= sbt_fifo_wr_enable | ~sbt_fifo_wr_drained;
+    end
+  end
+
+  // GRAY DECODE
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < PTR_W; bit_index = bit_index + 1) begin : g_ptr_bin
+      assign sbt_fifo_wr_rd_bin[bit_index] = ^sbt_fifo_wr_rd_gray[PTR_W-1:bit_index];
+      assign sbt_fifo_rd_wr_bin[bit_index] = ^sbt_fifo_rd_wr_gray[PTR_W-1:bit_index];
+    end
+    for (
+        bit_index = 0; bit_index < SBT_FAB_OVF_COUNT_W; bit_index = bit_index + 1
+    ) begin : g_ovf_bin
+      assign sbt_fifo_rd_ovf_bin[bit_index] =
+          ^sbt_fifo_rd_ovf_gray[SBT_FAB_OVF_COUNT_W-1:bit_index];
+    end
+  endgenerate
+
+  // WRITE POINTER
+  sbt_sync_cell #(
+      .WIDTH(PTR_W)
+  ) u_rd_ptr_sync (
+      .clk  (clk_core),
+      .rst_n(rst_core_n),
+      .d    (sbt_fifo_rd_gray),
+      .q    (sbt_fifo_wr_rd_gray)
+  );
+
+  assign sbt_fifo_wr_accept = sbt_fifo_wr_active & fifo_wr_valid &
+      (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
+  assign sbt_fifo_wr_next = sbt_fifo_wr_ptr + {{(PTR_W - 1) {1'b0}}, sbt_fifo_wr_accept};
+  assign sbt_fifo_wr_free_words = DEPTH - (sbt_fifo_wr_next - sbt_fifo_wr_rd_ptr);
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_rd_ptr <= {PTR_W{1'b0}};
+    end else begin
+      sbt_fifo_wr_rd_ptr <= sbt_fifo_wr_rd_bin;
+    end
+  end
+
+  // The free count takes this cycle's write into account, so the encoder can
+  // write on every cycle it reads non-zero.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_ptr  <= {PTR_W{1'b0}};
+      sbt_fifo_wr_gray <= {PTR_W{1'b0}};
+      sbt_fifo_wr_free <= {SBT_FAB_FREE_W{1'b0}};
+    end else if (!sbt_fifo_wr_peer_up) begin
+      sbt_fifo_wr_ptr  <= {PTR_W{1'b0}};
+      sbt_fifo_wr_gray <= {PTR_W{1'b0}};
+      sbt_fifo_wr_free <= {SBT_FAB_FREE_W{1'b0}};
+    end else begin
+      sbt_fifo_wr_ptr  <= sbt_fifo_wr_next;
+      sbt_fifo_wr_gray <= sbt_fifo_wr_next ^ (sbt_fifo_wr_next >> 1);
+      sbt_fifo_wr_free <= sbt_fifo_wr_free_next;
+    end
+  end
+
+  assign fifo_free = sbt_fifo_wr_active ? sbt_fifo_wr_free : {SBT_FAB_FREE_W{1'b0}};
+
+  // ENTRY FLAGS
+  // One flag per frame in flops beside the macro. The read side only looks
+  // at a flag after the write pointer that covers it has crossed.
+  always @(posedge clk_core) begin
+    if (sbt_fifo_wr_accept && !sbt_fifo_wr_ptr[0]) begin
+      sbt_fifo_entry_flags[sbt_fifo_wr_ptr[ADDR_W-1:1]] <= fifo_wr_entry;
+    end
+  end
+
+  // READ POINTER
+  sbt_sync_cell #(
+      .WIDTH(PTR_W)
+  ) u_wr_ptr_sync (
+      .clk  (clk_fabric),
+      .rst_n(rst_fabric_n),
+      .d    (sbt_fifo_wr_gray),
+      .q    (sbt_fifo_rd_wr_gray)
+  );
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_fifo_rd_wr_ptr <= {PTR_W{1'b0}};
+    end else begin
+      sbt_fifo_rd_wr_ptr <= sbt_fifo_rd_wr_bin;
+    end
+  end
+
+  assign sbt_fifo_rd_next = sbt_fifo_rd_ptr + 1'b1;
+  assign sbt_fifo_rd_issue = sbt_fifo_rd_active & (sbt_fifo_rd_wr_ptr != sbt_fifo_rd_ptr) &
+      (sbt_fifo_stage_words < STAGE_WORDS);
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_fifo_rd_ptr  <= {PTR_W{1'b0}};
+      sbt_fifo_rd_gray <= {PTR_W{1'b0}};
+    end else if (!sbt_fifo_rd_peer_up) begin
+      sbt_fifo_rd_ptr  <= {PTR_W{1'b0}};
+      sbt_fifo_rd_gray <= {PTR_W{1'b0}};
+    end else if (sbt_fifo_rd_issue) begin
+      sbt_fifo_rd_ptr  <= sbt_fifo_rd_next;
+      sbt_fifo_rd_gray <= sbt_fifo_rd_next ^ (sbt_fifo_rd_next >> 1);
+    end
+  end
+
+  // READ PIPELINE
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_fifo_rd_valid_s1 <= 1'b0;
+      sbt_fifo_rd_odd_s1   <= 1'b0;
+      sbt_fifo_rd_entry_s1 <= 1'b0;
+    end else begin
+      sbt_fifo_rd_valid_s1 <= sbt_fifo_rd_issue;
+      sbt_fifo_rd_odd_s1   <= sbt_fifo_rd_ptr[0];
+      sbt_fifo_rd_entry_s1 <= sbt_fifo_entry_flags[sbt_fifo_rd_ptr[ADDR_W-1:1]];
+    end
+  end
+
+  always @(posedge clk_fabric) begin
+    if (sbt_fifo_rd_valid_s1 && !sbt_fifo_rd_odd_s1) begin
+      sbt_fifo_stage_low <= sbt_fifo_rd_data_s1;
+      sbt_fifo_stage_low_entry <= sbt_fifo_rd_entry_s1;
+    end
+  end
+
+  // FRAME STAGER
+  // Two whole frames, with the head in flops so the funnel mux sees no
+  // extra select. Reads are issued against words held or in flight, so a
+  // push never meets a full stager.
+  assign sbt_fifo_stage_push  = sbt_fifo_rd_valid_s1 & sbt_fifo_rd_odd_s1;
+  assign sbt_fifo_stage_pop   = frame_valid & frame_ready;
+  assign sbt_fifo_stage_frame = {sbt_fifo_rd_data_s1, sbt_fifo_stage_low};
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_fifo_stage_words <= {STAGE_W{1'b0}};
+      sbt_fifo_stage_count <= 2'd0;
+    end else if (!sbt_fifo_rd_peer_up) begin
+      sbt_fifo_stage_words <= {STAGE_W{1'b0}};
+      sbt_fifo_stage_count <= 2'd0;
+    end else begin
+      sbt_fifo_stage_words <= sbt_fifo_stage_words +
+          {{(STAGE_W - 1) {1'b0}}, sbt_fifo_rd_issue} - {1'b0, sbt_fifo_stage_pop, 1'b0};
+      sbt_fifo_stage_count <= sbt_fifo_stage_count + {1'b0, sbt_fifo_stage_push} -
+          {1'b0, sbt_fifo_stage_pop};
+    end
+  end
+
+  always @(posedge clk_fabric) begin
+    if (sbt_fifo_stage_pop) begin
+      if (sbt_fifo_stage_count == 2'd2) begin
+        sbt_fifo_stage_head <= sbt_fifo_stage_next;
+        sbt_fifo_stage_head_entry <= sbt_fifo_stage_next_entry;
+      end else begin
+        sbt_fifo_stage_head <= sbt_fifo_stage_frame;
+        sbt_fifo_stage_head_entry <= sbt_fifo_stage_low_entry;
+      end
+    end else if (sbt_fifo_stage_push) begin
+      if (sbt_fifo_stage_count == 2'd0) begin
+        sbt_fifo_stage_head <= sbt_fifo_stage_frame;
+        sbt_fifo_stage_head_entry <= sbt_fifo_stage_low_entry;
+      end else begin
+        sbt_fifo_stage_next <= sbt_fifo_stage_frame;
+        sbt_fifo_stage_next_entry <= sbt_fifo_stage_low_entry;
+      end
+    end
+  end
+
+  assign frame_valid = sbt_fifo_rd_active & (sbt_fifo_stage_count != 2'd0);
+  assign frame_data  = sbt_fifo_stage_head;
+  assign frame_entry = sbt_fifo_stage_head_entry;
+
+  // ENABLE HANDSHAKE
+  // The request changes only after the core has answered the last change,
+  // so a short enable pulse is never lost and a restart waits for the drain
+  // of the session before it. It stays low while the core side is down, so
+  // a core that comes up unseen never catches a stale pulse.
+  sbt_sync_cell u_busy_sync (
+      .clk  (clk_fabric),
+      .rst_n(rst_fabric_n),
+      .d    (sbt_fifo_wr_busy),
+      .q    (sbt_fifo_rd_busy)
+  );
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_fifo_rd_en_req <= 1'b0;
+    end else if (!sbt_fifo_rd_peer_up) begin
+      sbt_fifo_rd_en_req <= 1'b0;
+    end else if (fifo_enable && !sbt_fifo_rd_busy && sbt_fifo_rd_active) begin
+      sbt_fifo_rd_en_req <= 1'b1;
+    end else if (!fifo_enable && sbt_fifo_rd_busy) begin
+      sbt_fifo_rd_en_req <= 1'b0;
+    end
+  end
+
+  assign fifo_done = ~sbt_fifo_rd_en_req & (~sbt_fifo_rd_peer_up | (~sbt_fifo_rd_busy &
+      (sbt_fifo_stage_words == {STAGE_W{1'b0}})));
+
+  // OVERFLOW COUNT
+  sbt_sync_cell #(
+      .WIDTH(SBT_FAB_OVF_COUNT_W)
+  ) u_ovf_sync (
+      .clk  (clk_fabric),
+      .rst_n(rst_fabric_n),
+      .d    (ovf_count_gray),
+      .q    (sbt_fifo_rd_ovf_gray)
+  );
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      ovf_count <= {SBT_FAB_OVF_COUNT_W{1'b0}};
+    end else begin
+      ovf_count <= sbt_fifo_rd_ovf_bin;
+    end
+  end
+
+endmodule

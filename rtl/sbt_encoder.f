@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/encoder/sbt_ingress.v
+rtl/encoder/sbt_sync.v
+rtl/encoder/sbt_ras.v
+rtl/encoder/sbt_bmap.v
+rtl/encoder/sbt_evq.v
+rtl/encoder/sbt_frontend.v
+rtl/encoder/sbt_addr.v
+rtl/encoder/sbt_jtc.v
+rtl/encoder/sbt_former.v
+rtl/encoder/sbt_packer.v
+rtl/encoder/sbt_backend.v
+rtl/encoder/sbt_encoder.v

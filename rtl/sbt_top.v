@@ -1,0 +1,342 @@
+// Branch trace subsystem top level.
+
+module sbt_top #(
+    parameter NUM_HARTS = 8,
+    parameter BUF_BYTES = 65536
+) (
+    clk_core,
+    rst_core_n,
+    clk_fabric,
+    rst_fabric_n,
+    rt_valid,
+    rt_start,
+    rt_count,
+    rt_size,
+    rt_kind,
+    rt_taken,
+    rt_target,
+    rt_priv,
+    rt_context,
+    rt_cause,
+    stall,
+    trigger,
+    time_gray,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    awvalid,
+    awready,
+    awaddr,
+    awlen,
+    awsize,
+    awburst,
+    awid,
+    awcache,
+    awprot,
+    wvalid,
+    wready,
+    wdata,
+    wstrb,
+    wlast,
+    bvalid,
+    bready,
+    bresp,
+    bid
+);
+
+  // Shared include files declare more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  `include "sbt_fab_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES = SBT_LANES * NUM_HARTS;
+  localparam CFG_HART_W = SBT_FAB_CFG_HART_W;
+  localparam WIN_ADDR_W = $clog2(BUF_BYTES);
+
+  // CLOCKS AND RESETS
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire clk_fabric;
+  input wire rst_fabric_n;
+
+  // RETIRE
+  input wire [LANES-1:0] rt_valid;
+  input wire [SBT_ADDR_W*LANES-1:0] rt_start;
+  input wire [SBT_COUNT_W*LANES-1:0] rt_count;
+  input wire [SBT_SIZE_W*LANES-1:0] rt_size;
+  input wire [SBT_KIND_W*LANES-1:0] rt_kind;
+  input wire [LANES-1:0] rt_taken;
+  input wire [SBT_ADDR_W*LANES-1:0] rt_target;
+  input wire [SBT_PRIV_W*LANES-1:0] rt_priv;
+  input wire [SBT_CTX_W*LANES-1:0] rt_context;
+  input wire [SBT_CAUSE_W*LANES-1:0] rt_cause;
+  output wire [NUM_HARTS-1:0] stall;
+  output wire [NUM_HARTS-1:0] trigger;
+  input wire [SBT_TIME_W-1:0] time_gray;
+
+  // APB
+  input wire [SBT_FAB_APB_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [SBT_FAB_APB_DATA_W-1:0] pwdata;
+  input wire [SBT_FAB_APB_STRB_W-1:0] pstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SBT_FAB_APB_PROT_W-1:0] pprot;  // ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [SBT_FAB_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // AXI WRITE
+  // The writer is not part of this build, so its inputs are unused and its
+  // outputs idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  output wire awvalid;
+  input wire awready;
+  output wire [SBT_FAB_AXI_ADDR_W-1:0] awaddr;
+  output wire [SBT_FAB_AXI_LEN_W-1:0] awlen;
+  output wire [SBT_FAB_AXI_SIZE_W-1:0] awsize;
+  output wire [SBT_FAB_AXI_BURST_W-1:0] awburst;
+  output wire [SBT_FAB_AXI_ID_W-1:0] awid;
+  output wire [SBT_FAB_AXI_CACHE_W-1:0] awcache;
+  output wire [SBT_FAB_AXI_PROT_W-1:0] awprot;
+  output wire wvalid;
+  input wire wready;
+  output wire [SBT_FAB_AXI_DATA_W-1:0] wdata;
+  output wire [SBT_FAB_AXI_STRB_W-1:0] wstrb;
+  output wire wlast;
+  input wire bvalid;
+  output wire bready;
+  input wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
+  input wire [SBT_FAB_AXI_ID_W-1:0] bid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                                     rst_core_sync_n;
+  wire                                     rst_fabric_sync_n;
+  wire [                   SBT_TIME_W-1:0] time_count;
+  wire [         CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
+  wire [           SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
+  wire [        SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
+  wire [          SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
+  wire [                    NUM_HARTS-1:0] hart_enable_cmd;
+  wire [                    NUM_HARTS-1:0] hart_done;
+  wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count;
+  wire [                    NUM_HARTS-1:0] frame_valid;
+  wire [                    NUM_HARTS-1:0] frame_ready;
+  wire [        SBT_FRAME_W*NUM_HARTS-1:0] frame_data;
+  wire [                    NUM_HARTS-1:0] frame_entry;
+  wire                                     session_start;
+  wire                                     session_axi;
+  wire                                     session_wrap;
+  wire                                     fun_flush;
+  wire                                     fun_discard;
+  wire [   SBT_FAB_WEIGHT_W*NUM_HARTS-1:0] fun_weights;
+  wire                                     fun_idle;
+  wire                                     seg_valid;
+  wire                                     seg_ready;
+  wire [                  SBT_FRAME_W-1:0] seg_data;
+  wire                                     seg_last;
+  wire                                     sink_full;
+  wire                                     sink_wrapped;
+  wire [             SBT_FAB_OFFSET_W-1:0] sink_wptr;
+  wire                                     win_req;
+  wire                                     win_ack;
+  wire [           SBT_FAB_APB_DATA_W-1:0] win_data;
+
+  // RESETS
+  sbt_reset_sync u_core_reset (
+      .clk      (clk_core),
+      .rst_in_n (rst_core_n),
+      .rst_out_n(rst_core_sync_n)
+  );
+
+  sbt_reset_sync u_fabric_reset (
+      .clk      (clk_fabric),
+      .rst_in_n (rst_fabric_n),
+      .rst_out_n(rst_fabric_sync_n)
+  );
+
+  // TIMEBASE
+  sbt_timebase u_timebase (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_sync_n),
+      .time_gray (time_gray),
+      .time_count(time_count)
+  );
+
+  // HARTS
+  genvar hart;
+  generate
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
+      wire                           hart_enable;
+      wire                           fabric_in_reset;
+      wire [     SBT_FAB_FREE_W-1:0] fifo_free;
+      wire                           fifo_wr_valid;
+      wire [         SBT_WORD_W-1:0] fifo_wr_data;
+      wire                           fifo_wr_entry;
+      wire                           enc_idle;
+      wire [SBT_FAB_OVF_COUNT_W-1:0] ovf_count_gray;
+
+      sbt_encoder u_encoder (
+          .clk_core       (clk_core),
+          .rst_core_n     (rst_core_sync_n),
+          .rt_valid       (rt_valid[hart*SBT_LANES+:SBT_LANES]),
+          .rt_start       (rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_count       (rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
+          .rt_size        (rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
+          .rt_kind        (rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
+          .rt_taken       (rt_taken[hart*SBT_LANES+:SBT_LANES]),
+          .rt_target      (rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_priv        (rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
+          .rt_context     (rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
+          .rt_cause       (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
+          .stall          (stall[hart]),
+          .trigger        (trigger[hart]),
+          .time_count     (time_count),
+          .cfg_hart       (cfg_hart[hart*CFG_HART_W+:CFG_HART_W]),
+          .cfg_sync_per   (cfg_sync_per),
+          .cfg_stall_limit(cfg_stall_limit),
+          .cfg_ovf_space  (cfg_ovf_space),
+          .hart_enable    (hart_enable),
+          .fabric_reset   (fabric_in_reset),
+          .fifo_free      (fifo_free),
+          .fifo_wr_valid  (fifo_wr_valid),
+          .fifo_wr_data   (fifo_wr_data),
+          .fifo_wr_entry  (fifo_wr_entry),
+          .enc_idle       (enc_idle),
+          .ovf_count_gray (ovf_count_gray)
+      );
+
+      sbt_enc_fifo u_fifo (
+          .clk_core      (clk_core),
+          .rst_core_n    (rst_core_sync_n),
+          .hart_enable   (hart_enable),
+          .fabric_reset  (fabric_in_reset),
+          .fifo_free     (fifo_free),
+          .fifo_wr_valid (fifo_wr_valid),
+          .fifo_wr_data  (fifo_wr_data),
+          .fifo_wr_entry (fifo_wr_entry),
+          .enc_idle      (enc_idle),
+          .ovf_count_gray(ovf_count_gray),
+          .clk_fabric    (clk_fabric),
+          .rst_fabric_n  (rst_fabric_sync_n),
+          .fifo_enable   (hart_enable_cmd[hart]),
+          .fifo_done     (hart_done[hart]),
+          .frame_valid   (frame_valid[hart]),
+          .frame_ready   (frame_ready[hart]),
+          .frame_data    (frame_data[hart*SBT_FRAME_W+:SBT_FRAME_W]),
+          .frame_entry   (frame_entry[hart]),
+          .ovf_count     (ovf_count[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
+      );
+    end
+  endgenerate
+
+  // FUNNEL
+  // Sessions on the system memory sink write nothing in this build, so the
+  // funnel discards their frames.
+  assign fun_discard = session_axi | sink_full;
+
+  sbt_funnel #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_funnel (
+      .clk_fabric  (clk_fabric),
+      .rst_fabric_n(rst_fabric_sync_n),
+      .fun_start   (session_start),
+      .fun_flush   (fun_flush),
+      .fun_discard (fun_discard),
+      .fun_weights (fun_weights),
+      .fun_idle    (fun_idle),
+      .frame_valid (frame_valid),
+      .frame_ready (frame_ready),
+      .frame_data  (frame_data),
+      .frame_entry (frame_entry),
+      .seg_valid   (seg_valid),
+      .seg_ready   (seg_ready),
+      .seg_data    (seg_data),
+      .seg_last    (seg_last)
+  );
+
+  // ON-CHIP BUFFER
+  sbt_sram_sink #(
+      .BUF_BYTES(BUF_BYTES)
+  ) u_sram_sink (
+      .clk_fabric  (clk_fabric),
+      .rst_fabric_n(rst_fabric_sync_n),
+      .sink_start  (session_start),
+      .sink_select (~session_axi),
+      .sink_wrap   (session_wrap),
+      .seg_valid   (seg_valid),
+      .seg_ready   (seg_ready),
+      .seg_data    (seg_data),
+      .seg_last    (seg_last),
+      .sink_full   (sink_full),
+      .sink_wrapped(sink_wrapped),
+      .sink_wptr   (sink_wptr),
+      .win_req     (win_req),
+      .win_addr    (paddr[WIN_ADDR_W-1:2]),
+      .win_ack     (win_ack),
+      .win_data    (win_data)
+  );
+
+  // REGISTERS
+  sbt_regs #(
+      .NUM_HARTS(NUM_HARTS),
+      .BUF_BYTES(BUF_BYTES)
+  ) u_regs (
+      .clk_fabric     (clk_fabric),
+      .rst_fabric_n   (rst_fabric_sync_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .cfg_hart       (cfg_hart),
+      .cfg_sync_per   (cfg_sync_per),
+      .cfg_stall_limit(cfg_stall_limit),
+      .cfg_ovf_space  (cfg_ovf_space),
+      .hart_enable    (hart_enable_cmd),
+      .hart_done      (hart_done),
+      .ovf_count      (ovf_count),
+      .session_start  (session_start),
+      .session_axi    (session_axi),
+      .session_wrap   (session_wrap),
+      .fun_flush      (fun_flush),
+      .fun_weights    (fun_weights),
+      .fun_idle       (fun_idle),
+      .sink_full      (sink_full),
+      .sink_wrapped   (sink_wrapped),
+      .sink_wptr      (sink_wptr),
+      .win_req        (win_req),
+      .win_ack        (win_ack),
+      .win_data       (win_data)
+  );
+
+  // AXI TIE-OFF
+  assign awvalid = 1'b0;
+  assign awaddr  = {SBT_FAB_AXI_ADDR_W{1'b0}};
+  assign awlen   = SBT_FAB_AXI_LEN;
+  assign awsize  = SBT_FAB_AXI_SIZE;
+  assign awburst = SBT_FAB_AXI_BURST_INCR;
+  assign awid    = {SBT_FAB_AXI_ID_W{1'b0}};
+  assign awcache = SBT_FAB_AXI_CACHE;
+  assign awprot  = SBT_FAB_AXI_PROT;
+  assign wvalid  = 1'b0;
+  assign wdata   = {SBT_FAB_AXI_DATA_W{1'b0}};
+  assign wstrb   = {SBT_FAB_AXI_STRB_W{1'b1}};
+  assign wlast   = 1'b0;
+  assign bready  = 1'b1;
+
+endmodule
