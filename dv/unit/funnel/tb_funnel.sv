@@ -348,11 +348,12 @@ module tb_funnel;
     while (frame_valid != '0) @(posedge clk_fabric);
     repeat (2) @(posedge clk_fabric);
     if (!fun_idle) fail("discarding funnel not idle");
-    fun_discard <= 1'b0;
     resync_counts();
 
-    // A restarted session begins at sequence 0 with the turn at hart 0.
+    // A restarted session begins at sequence 0 with the turn at hart 0. The
+    // discard stays up through the start cycle, as the top level holds it.
     start_session(1);
+    fun_discard <= 1'b0;
     set_traffic(0, $urandom_range(40, 200));
     ready_percent = 75;
     sources_on = 1'b1;

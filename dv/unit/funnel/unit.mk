@@ -1,6 +1,7 @@
 UNIT_FUNNEL_DIR := build/unit/funnel
 UNIT_FUNNEL_SEEDS ?= 1 2 3 4 5
-UNIT_FUNNEL_SRC := rtl/fabric/sbt_funnel.v dv/sva/sbt_fabric_sva.sv dv/unit/funnel/tb_funnel.sv
+UNIT_FUNNEL_SRC := rtl/fabric/sbt_funnel.v dv/sva/sbt_fabric_sva.sv dv/sva/sbt_funnel_props_sva.sv \
+  dv/unit/funnel/tb_funnel.sv
 
 .PHONY: unit-funnel
 unit-funnel: $(UNIT_FUNNEL_DIR)/obj/Vtb_funnel

@@ -1,0 +1,151 @@
+BUILD_DIR ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+JOBS ?= 2
+
+TB_DIR := $(BUILD_DIR)/tb
+TB_PROG_DIR ?= $(BUILD_DIR)/prog
+TB_CFG_DIR ?= dv/tests/cases/cfg
+TB_RTL_LIST_enc ?= rtl/sbt_encoder.f
+TB_RTL_LIST_top ?= rtl/sbt_top.f
+TB_RTL_ARGS_enc ?= -f $(TB_RTL_LIST_enc)
+TB_RTL_ARGS_top ?= -f $(TB_RTL_LIST_top)
+tb_rtl_deps = $(1) $(shell sed -n 's/^\([^+-].*\.s\?vh\?\)$$/\1/p' $(1) 2>/dev/null) \
+  $(wildcard rtl/include/*.vh)
+TB_RTL_DEPS_enc ?= $(call tb_rtl_deps,$(TB_RTL_LIST_enc))
+TB_RTL_DEPS_top ?= $(call tb_rtl_deps,$(TB_RTL_LIST_top))
+TB_CI_LIST := dv/tb/ci_tests.txt
+MODEL := model/sbt_model.py
+
+# TEST TABLE
+# Tests named enc_* run on tb_enc. Per test: base configurations (_CFG, one
+# a hart, the last repeated, sv48 when absent), settings on top of them
+# (_SET, key=value or hart.key=value, and max_records for the core models)
+# and programs (_PROGS, one a hart, the last repeated).
+MEASURED := interp_switch interp_table sort_quick sort_merge recur_fib recur_tree sys_write sys_counter
+
+enc_replay_PROGS := interp_switch
+enc_replay_SET := max_records=4000
+enc_largest_group_SET := va=64 bmap=1 jtc=0 ras=0
+enc_stall_limit_SET := stall_en=1 stall_limit=200
+enc_overflow_open_map_SET := bmap=32 jtc=8 ovf_space=32
+enc_bmap_straddle_SET := bmap=32 sync_per=4096
+
+all_programs_PROGS := $(MEASURED)
+all_programs_SET := 0.va=39 1.va=57 2.va=64 3.bmap=1 4.bmap=7 5.jtc=4 5.ras=5 6.jtc=8 6.ras=0 \
+  7.bmap=16 sync_per=1024
+sv39_upper_PROGS := sv39_upper
+sv39_upper_SET := va=39 4.va=48 5.va=57 6.va=64 7.jtc=0
+bmap_straddle_SET := bmap=32 sync_per=4096
+largest_group_SET := va=64 bmap=1 jtc=0 ras=0 0.jtc=16 1.va=57 2.va=48 3.va=39
+enable_midloop_PROGS := $(MEASURED)
+flush_open_map_PROGS := $(MEASURED)
+flush_open_map_SET := bmap=32
+wrap_decode_PROGS := $(filter-out sys_counter,$(MEASURED)) interp_table
+wrap_decode_SET := va=64 bmap=1 jtc=0 ras=0 sync_per=16
+stop_on_full_PROGS := $(MEASURED)
+stop_on_full_SET := bmap=2 jtc=0 ras=0
+reset_core_PROGS := $(MEASURED)
+reset_core_SET := max_records=8000
+reset_fabric_PROGS := $(MEASURED)
+cfg_while_enabled_PROGS := $(MEASURED)
+sink_backpressure_PROGS := $(MEASURED)
+sink_backpressure_SET := bmap=4
+overflow_in_sync_PROGS := $(MEASURED)
+overflow_in_sync_SET := va=64 sync_per=16 ovf_space=16 max_records=100000
+overflow_open_map_PROGS := $(MEASURED)
+overflow_open_map_SET := bmap=32 jtc=4 max_records=100000
+disable_during_drop_PROGS := $(MEASURED)
+disable_during_drop_SET := bmap=16 max_records=100000
+stall_limit_PROGS := $(MEASURED)
+stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
+trap_storm_entry_PROGS := sys_write sys_counter
+trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
+flush_sequence_PROGS := $(MEASURED)
+
+TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
+TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
+TB_CFG = $(or $($(TEST)_CFG),sv48)
+TB_PROGS = $(filter-out max_records=%,$($(TEST)_PROGS))
+TB_SET = $(filter-out max_records=%,$($(TEST)_SET))
+TB_MAX_RECORDS = $(or $(patsubst max_records=%,%,$(filter max_records=%,$($(TEST)_SET))),0)
+TB_RETIRE = $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(sort $(TB_PROGS))))
+
+# VERILATOR BUILDS
+TB_COMMON := dv/tb/common/sbt_tb_retire_if.sv dv/tb/common/sbt_tb_apb_if.sv dv/tb/common/sbt_tb_pkg.sv \
+  dv/tb/common/sbt_tb_ingress_monitor.sv dv/tb/common/sbt_tb_ingress_bind.sv \
+  dv/tb/common/sbt_tb_watchdog.sv
+TB_SOURCES_enc := $(TB_COMMON) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
+TB_SOURCES_top := $(TB_COMMON) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv dv/tb/top/tb_top.sv
+TB_FLAGS := --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
+  -Irtl/include -j $(JOBS) $(COVERAGE_FLAGS)
+TB_OBJ_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov,)
+
+.SECONDEXPANSION:
+$(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*)
+	@mkdir -p $(@D)
+	@echo "building tb_$* in $(@D)"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb $(TB_SOURCES_$*) $(TB_RTL_ARGS_$*) \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
+
+# RETIRE TRACES
+$(TB_DIR)/retire/%.rt: $(TB_PROG_DIR)/%.commits $(TB_PROG_DIR)/%.elf $(MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) $(MODEL) retire --elf $(TB_PROG_DIR)/$*.elf --commits $< > $@.tmp
+	mv $@.tmp $@
+
+# ONE TEST
+TB_RUN = $(TB_DIR)/$(TEST)_$(SEED)
+TB_SIM = $(TB_DIR)/obj_$(TB_BENCH)$(TB_OBJ_SUFFIX)/Vtb
+TB_COVERAGE_ARG = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DATA)/$(TEST)_$(SEED).dat,)
+
+.PHONY: tb-run tb-ci tb-check-args
+
+tb-check-args:
+	@test -n "$(TEST)" -a -n "$(SEED)" || { echo "FAIL: tb-run needs TEST=name SEED=n"; exit 1; }
+	@grep -q -E "^$(TEST) " $(TB_CI_LIST) || [ -n "$($(TEST)_SET)$($(TEST)_PROGS)" ] \
+	  || { echo "FAIL: $(TEST) is not a known test"; exit 1; }
+
+tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
+	@rm -rf $(TB_RUN)
+	@mkdir -p $(TB_RUN)
+	@$(PYTHON) dv/tb/common/tb_config.py --harts $(TB_HARTS) --cfg-dir $(TB_CFG_DIR) --cfg $(TB_CFG) \
+	  --set $(TB_SET) --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
+	  --out-dir $(TB_RUN) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
+	@start=$$(date +%s); \
+	./$(TB_SIM) +test=$(TEST) +seed=$(SEED) +out_dir=$(TB_RUN)/ +max_records=$(TB_MAX_RECORDS) \
+	  $$(cat $(TB_RUN)/plusargs) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(TB_COVERAGE_ARG) \
+	  > $(TB_RUN)/sim.log 2>&1; \
+	status=$$?; \
+	grep -E "ERROR|Assertion|%Error|%Warning" $(TB_RUN)/sim.log | head -20; \
+	if [ $$status -ne 0 ] || ! grep -q "^PASS: " $(TB_RUN)/sim.log; then \
+	  echo "FAIL: $(TEST) $(SEED) simulation ($$(( $$(date +%s) - start )) s, see $(TB_RUN)/sim.log)"; exit 1; \
+	fi; \
+	echo "PASS: $(TEST) $(SEED) simulation ($$(( $$(date +%s) - start )) s)"; \
+	test -s $(TB_RUN)/checks.txt || { echo "FAIL: $(TEST) $(SEED) wrote no model check"; exit 1; }; \
+	failed=0; \
+	while read -r name command; do \
+	  if $(PYTHON) $$command > $(TB_RUN)/$$name.log 2>&1; then \
+	    echo "PASS: $(TEST) $(SEED) $$name"; \
+	  else \
+	    echo "FAIL: $(TEST) $(SEED) $$name (see $(TB_RUN)/$$name.log)"; tail -5 $(TB_RUN)/$$name.log; \
+	    failed=1; \
+	  fi; \
+	done < $(TB_RUN)/checks.txt; \
+	exit $$failed
+
+# CI LIST
+tb-ci:
+	@test -s $(TB_CI_LIST) || { echo "FAIL: $(TB_CI_LIST) is missing or empty"; exit 1; }
+	@passed=0; failed=0; \
+	while read -r test seed; do \
+	  case "$$test" in ''|'#'*) continue;; esac; \
+	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-run TEST=$$test SEED=$$seed \
+	      < /dev/null; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL: $$test $$seed"; failed=$$((failed + 1)); \
+	  fi; \
+	done < $(TB_CI_LIST); \
+	echo "tb-ci: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0 -a $$passed -gt 0
