@@ -206,6 +206,11 @@ synth: flow-home
 	$(FLOW_MAKE) SBT_UNIT=top synth
 	$(call FLOW_CHECK,top,synth)
 
+# One layout unit alone, for a quicker timing figure than the full size.
+synth-%: flow-home
+	$(FLOW_MAKE) SBT_UNIT=$* synth
+	$(call FLOW_CHECK,$*,synth)
+
 PNR_UNITS := encoder fabric
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

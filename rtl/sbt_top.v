@@ -97,9 +97,6 @@ module sbt_top #(
   output wire pslverr;
 
   // AXI WRITE
-  // The writer is not part of this build, so its inputs are unused and its
-  // outputs idle.
-  /* verilator lint_off UNUSEDSIGNAL */
   output wire awvalid;
   input wire awready;
   output wire [SBT_FAB_AXI_ADDR_W-1:0] awaddr;
@@ -118,7 +115,6 @@ module sbt_top #(
   output wire bready;
   input wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
   input wire [SBT_FAB_AXI_ID_W-1:0] bid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                                     rst_core_sync_n;
   wire                                     rst_fabric_sync_n;
@@ -148,6 +144,20 @@ module sbt_top #(
   wire                                     sink_full;
   wire                                     sink_wrapped;
   wire [             SBT_FAB_OFFSET_W-1:0] sink_wptr;
+  wire                                     sram_seg_ready;
+  wire                                     sram_full;
+  wire                                     sram_wrapped;
+  wire [             SBT_FAB_OFFSET_W-1:0] sram_wptr;
+  wire                                     axi_seg_ready;
+  wire                                     axi_full;
+  wire                                     axi_wrapped;
+  wire                                     axi_err;
+  wire                                     axi_idle;
+  wire [             SBT_FAB_OFFSET_W-1:0] axi_wptr;
+  wire [             SBT_FAB_OFFSET_W-1:0] axi_iptr;
+  wire [             SBT_FAB_OFFSET_W-1:0] axi_err_addr;
+  wire [             SBT_FAB_OFFSET_W-1:0] sink_base;
+  wire [             SBT_FAB_OFFSET_W-1:0] sink_size;
   wire                                     win_req;
   wire                                     win_ack;
   wire [           SBT_FAB_APB_DATA_W-1:0] win_data;
@@ -241,9 +251,9 @@ module sbt_top #(
   endgenerate
 
   // FUNNEL
-  // Sessions on the system memory sink write nothing in this build, so the
-  // funnel discards their frames.
-  assign fun_discard = session_axi | sink_full;
+  // The system memory writer takes and drops segments itself after an error
+  // or when full, so only the on-chip buffer's full stops the funnel.
+  assign fun_discard = ~session_axi & sram_full;
 
   sbt_funnel #(
       .NUM_HARTS(NUM_HARTS)
@@ -275,12 +285,12 @@ module sbt_top #(
       .sink_select (~session_axi),
       .sink_wrap   (session_wrap),
       .seg_valid   (seg_valid),
-      .seg_ready   (seg_ready),
+      .seg_ready   (sram_seg_ready),
       .seg_data    (seg_data),
       .seg_last    (seg_last),
-      .sink_full   (sink_full),
-      .sink_wrapped(sink_wrapped),
-      .sink_wptr   (sink_wptr),
+      .sink_full   (sram_full),
+      .sink_wrapped(sram_wrapped),
+      .sink_wptr   (sram_wptr),
       .win_req     (win_req),
       .win_addr    (paddr[WIN_ADDR_W-1:2]),
       .win_ack     (win_ack),
@@ -319,24 +329,61 @@ module sbt_top #(
       .sink_full      (sink_full),
       .sink_wrapped   (sink_wrapped),
       .sink_wptr      (sink_wptr),
+      .sink_err       (axi_err),
+      .sink_iptr      (axi_iptr),
+      .err_addr       (axi_err_addr),
+      .sink_idle      (axi_idle),
+      .sink_base      (sink_base),
+      .sink_size      (sink_size),
       .win_req        (win_req),
       .win_ack        (win_ack),
       .win_data       (win_data)
   );
 
-  // AXI TIE-OFF
-  assign awvalid = 1'b0;
-  assign awaddr  = {SBT_FAB_AXI_ADDR_W{1'b0}};
-  assign awlen   = SBT_FAB_AXI_LEN;
-  assign awsize  = SBT_FAB_AXI_SIZE;
-  assign awburst = SBT_FAB_AXI_BURST_INCR;
-  assign awid    = {SBT_FAB_AXI_ID_W{1'b0}};
-  assign awcache = SBT_FAB_AXI_CACHE;
-  assign awprot  = SBT_FAB_AXI_PROT;
-  assign wvalid  = 1'b0;
-  assign wdata   = {SBT_FAB_AXI_DATA_W{1'b0}};
-  assign wstrb   = {SBT_FAB_AXI_STRB_W{1'b1}};
-  assign wlast   = 1'b0;
-  assign bready  = 1'b1;
+  // SYSTEM MEMORY WRITER
+  sbt_axi_writer u_axi_writer (
+      .clk_fabric   (clk_fabric),
+      .rst_fabric_n (rst_fabric_sync_n),
+      .sink_start   (session_start),
+      .sink_select  (session_axi),
+      .sink_wrap    (session_wrap),
+      .sink_base    (sink_base),
+      .sink_size    (sink_size),
+      .seg_valid    (seg_valid & session_axi),
+      .seg_ready    (axi_seg_ready),
+      .seg_data     (seg_data),
+      .seg_last     (seg_last),
+      .awvalid      (awvalid),
+      .awready      (awready),
+      .awaddr       (awaddr),
+      .awlen        (awlen),
+      .awsize       (awsize),
+      .awburst      (awburst),
+      .awid         (awid),
+      .awcache      (awcache),
+      .awprot       (awprot),
+      .wvalid       (wvalid),
+      .wready       (wready),
+      .wdata        (wdata),
+      .wstrb        (wstrb),
+      .wlast        (wlast),
+      .bvalid       (bvalid),
+      .bready       (bready),
+      .bresp        (bresp),
+      .bid          (bid),
+      .sink_full    (axi_full),
+      .sink_wrapped (axi_wrapped),
+      .sink_err     (axi_err),
+      .sink_wptr    (axi_wptr),
+      .sink_iptr    (axi_iptr),
+      .err_addr     (axi_err_addr),
+      .sink_idle    (axi_idle)
+  );
+
+  // SINK SELECTION
+  assign seg_ready    = session_axi ? axi_seg_ready : sram_seg_ready;
+  assign sink_full    = session_axi ? axi_full : sram_full;
+  assign sink_wrapped = session_axi ? axi_wrapped : sram_wrapped;
+  assign sink_wptr    = session_axi ? axi_wptr : sram_wptr;
 
 endmodule

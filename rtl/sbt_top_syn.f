@@ -21,4 +21,6 @@ rtl/fabric/sbt_enc_fifo.v
 rtl/fabric/sbt_funnel.v
 rtl/fabric/sbt_sram_sink.v
 rtl/fabric/sbt_regs.v
+rtl/fabric/sbt_axi_count.v
+rtl/fabric/sbt_axi_writer.v
 rtl/sbt_top.v

@@ -62,6 +62,15 @@ stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
 trap_storm_entry_PROGS := sys_write sys_counter
 trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)
+axi_sink_PROGS := $(MEASURED)
+axi_sink_SET := $(all_programs_SET)
+axi_wrap_decode_PROGS := $(wrap_decode_PROGS)
+axi_wrap_decode_SET := $(wrap_decode_SET) max_records=1000000
+axi_error_disable_PROGS := $(MEASURED)
+axi_error_disable_SET := max_records=100000
+axi_wrap_error_PROGS := $(wrap_decode_PROGS)
+axi_wrap_error_SET := $(wrap_decode_SET) max_records=1000000
+bandwidth_axi_SET := bmap=1 jtc=0 ras=0
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
@@ -75,8 +84,12 @@ TB_RETIRE = $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(sort $(TB_PROGS))))
 TB_COMMON := dv/tb/common/sbt_tb_retire_if.sv dv/tb/common/sbt_tb_apb_if.sv dv/tb/common/sbt_tb_pkg.sv \
   dv/tb/common/sbt_tb_ingress_monitor.sv dv/tb/common/sbt_tb_ingress_bind.sv \
   dv/tb/common/sbt_tb_watchdog.sv
-TB_SOURCES_enc := $(TB_COMMON) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
-TB_SOURCES_top := $(TB_COMMON) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv dv/tb/top/tb_top.sv
+# The designers' checkers are bound in every build, so assertions are on.
+TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_backend_sva.sv
+TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv
+TB_SOURCES_enc := $(TB_COMMON) $(TB_SVA_enc) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
+TB_SOURCES_top := $(TB_COMMON) $(TB_SVA_top) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv \
+  dv/tb/top/tb_top.sv
 TB_FLAGS := --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
   -Irtl/include -j $(JOBS) $(COVERAGE_FLAGS)
 TB_OBJ_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov,)

@@ -28,6 +28,12 @@ module sbt_regs (
     sink_full,
     sink_wrapped,
     sink_wptr,
+    sink_err,
+    sink_iptr,
+    err_addr,
+    sink_idle,
+    sink_base,
+    sink_size,
     win_req,
     win_ack,
     win_data
@@ -90,6 +96,12 @@ module sbt_regs (
   input wire sink_full;
   input wire sink_wrapped;
   input wire [SBT_FAB_OFFSET_W-1:0] sink_wptr;
+  input wire sink_err;
+  input wire [SBT_FAB_OFFSET_W-1:0] sink_iptr;
+  input wire [SBT_FAB_OFFSET_W-1:0] err_addr;
+  input wire sink_idle;  // no burst buffered or outstanding
+  output wire [2*REG_W-1:0] sink_base;
+  output wire [2*REG_W-1:0] sink_size;
   output wire win_req;  // held until win_ack
   input wire win_ack;
   input wire [REG_W-1:0] win_data;
@@ -152,7 +164,7 @@ module sbt_regs (
 
   // STATUS
   assign sbt_reg_all_done = &hart_done;
-  assign sbt_reg_idle = sbt_reg_all_done & fun_idle & ~sbt_reg_flush;
+  assign sbt_reg_idle = sbt_reg_all_done & fun_idle & sink_idle & ~sbt_reg_flush;
 
   // ADDRESS DECODE
   assign sbt_reg_in_window = paddr[SBT_FAB_APB_ADDR_W-1];
@@ -230,6 +242,7 @@ module sbt_regs (
             sbt_reg_read_value[SBT_STATUS_IDLE_LSB] = sbt_reg_idle;
             sbt_reg_read_value[SBT_STATUS_FULL_LSB] = sink_full;
             sbt_reg_read_value[SBT_STATUS_WRAPPED_LSB] = sink_wrapped;
+            sbt_reg_read_value[SBT_STATUS_ERR_LSB] = sink_err;
           end
           SBT_REG_HART_EN: begin
             sbt_reg_mapped = 1'b1;
@@ -300,12 +313,21 @@ module sbt_regs (
             sbt_reg_mapped     = 1'b1;
             sbt_reg_read_value = sink_wptr[2*REG_W-1:REG_W];
           end
-          // The system memory writer is not in this build, so its pointers read 0.
-          SBT_REG_SINK_IPTR_LO, SBT_REG_SINK_IPTR_HI: begin
-            sbt_reg_mapped = 1'b1;
+          SBT_REG_SINK_IPTR_LO: begin
+            sbt_reg_mapped     = 1'b1;
+            sbt_reg_read_value = sink_iptr[REG_W-1:0];
           end
-          SBT_REG_ERR_ADDR_LO, SBT_REG_ERR_ADDR_HI: begin
-            sbt_reg_mapped = 1'b1;
+          SBT_REG_SINK_IPTR_HI: begin
+            sbt_reg_mapped     = 1'b1;
+            sbt_reg_read_value = sink_iptr[2*REG_W-1:REG_W];
+          end
+          SBT_REG_ERR_ADDR_LO: begin
+            sbt_reg_mapped     = 1'b1;
+            sbt_reg_read_value = err_addr[REG_W-1:0];
+          end
+          SBT_REG_ERR_ADDR_HI: begin
+            sbt_reg_mapped     = 1'b1;
+            sbt_reg_read_value = err_addr[2*REG_W-1:REG_W];
           end
           default: begin
             sbt_reg_mapped = 1'b0;
@@ -380,13 +402,18 @@ module sbt_regs (
           sbt_reg_sink_axi <= pwdata[SBT_CTRL_SINK_AXI_LSB];
           sbt_reg_wrap     <= pwdata[SBT_CTRL_WRAP_LSB];
         end
-      end else if (sbt_reg_flush && sbt_reg_all_done && fun_idle) begin
+      end else if (sbt_reg_flush && sbt_reg_all_done && fun_idle && sink_idle) begin
         sbt_reg_flush <= 1'b0;
       end
     end
   end
 
   assign fun_flush = sbt_reg_flush & sbt_reg_all_done;
+
+  // Writes of base and size are refused during a session, so the registers
+  // serve as the session's latched values.
+  assign sink_base = {sbt_reg_base_hi, sbt_reg_base_lo};
+  assign sink_size = {sbt_reg_size_hi, sbt_reg_size_lo};
 
   // CONFIGURATION
   always @(posedge clk_fabric or negedge rst_fabric_n) begin

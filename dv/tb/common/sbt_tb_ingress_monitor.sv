@@ -54,7 +54,7 @@ module sbt_tb_ingress_monitor (
   // is moved back by the latency of the last decided group. Decisions are
   // sampled at the falling edge, where the cycle count is that of the rising
   // edge that produced them.
-  localparam int RESTART_BOUND = 32;
+  localparam longint unsigned RESTART_BOUND = 32;
   longint unsigned latency;
   int latency_notes;
   longint unsigned logged_cycle;

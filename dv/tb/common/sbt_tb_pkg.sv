@@ -116,14 +116,16 @@ package sbt_tb_pkg;
 
   function automatic void add_hart_checks(int hart, string cfg_json, string wptr_arg,
                                           string elf = "", string commits = "",
-                                          longint unsigned skip = 0, int coverage = COVER_NONE);
+                                          longint unsigned skip = 0, int coverage = COVER_NONE,
+                                          bit compare_bytes = 1'b1);
     string records = $sformatf("%shart%0d.%0d.rec", out_dir, hart, session);
     string decisions = $sformatf("%shart%0d.%0d.dec", out_dir, hart, session);
     string window = $sformatf("%shart%0d.window", out_dir, hart);
     string trace = {out_dir, "sink.bin"};
-    add_check($sformatf("compare%0d", hart), $sformatf(
-              "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s",
-              records, decisions, cfg_json, trace, hart, wptr_arg));
+    if (compare_bytes)
+      add_check($sformatf("compare%0d", hart), $sformatf(
+                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s",
+                records, decisions, cfg_json, trace, hart, wptr_arg));
     if (elf == "") return;
     add_check($sformatf("window%0d", hart), $sformatf(
               "dv/tb/common/trim_commits.py --records %s --decisions %s --commits %s --skip %0d -o %s",
