@@ -55,15 +55,28 @@ def command_retire(args):
     return 0
 
 
+def _full_and_wrapped(args):
+    if args.full and args.wptr is not None:
+        print("error: --full and --wptr exclude each other, because a sink that stops "
+              "when full never wraps", file=sys.stderr)
+        return True
+    return False
+
+
 def command_decode(args):
+    if _full_and_wrapped(args):
+        return EXIT_USAGE
     image = elf.Image(args.elf)
     with open(args.trace, "rb") as handle:
         trace = handle.read()
+    entries = None
     if args.stream:
-        result = decoder.decode(image, trace)
+        result = decoder.decode(image, trace, full=args.full)
     else:
         data, entries = sink.hart_stream(trace, args.hart, args.wptr)
-        result = decoder.decode(image, data, entries, wrapped=args.wptr is not None)
+        result = decoder.decode(image, data, entries, wrapped=args.wptr is not None,
+                                full=args.full)
+    undecodable = not args.stream and args.wptr is not None and not entries
 
     for message in result.errors:
         print(f"decode error: {message}", file=sys.stderr)
@@ -80,8 +93,12 @@ def command_decode(args):
               f"({', '.join(result.gaps) or 'none'})", file=sys.stderr)
         return EXIT_MISMATCH if result.errors else 0
 
+    if undecodable:
+        print(f"PASS: hart {args.hart} has no entry point after the oldest segment, "
+              "so there is no decodable data and 0 PCs are checked")
+        return 0
     log_pcs = [pc for _, pc, _ in records.read_commits(args.check)]
-    ok, checked, message = decoder.check_segments(segments, log_pcs)
+    ok, checked, message = decoder.check_segments(segments, log_pcs, allow_empty=args.full)
     gaps = ", ".join(result.gaps) or "none"
     if ok and not result.errors:
         print(f"PASS: {checked} PCs checked in {len(segments)} segments against "
@@ -93,19 +110,31 @@ def command_decode(args):
 
 
 def command_compare(args):
+    if _full_and_wrapped(args):
+        return EXIT_USAGE
     cfg = config.load(args.cfg)
     model = encoder.encode_driven(records.read_groups(args.records),
                                   records.read_decisions(args.decisions), cfg)
     with open(args.trace, "rb") as handle:
         image = handle.read()
-    result = compare.compare_sink(model, image, args.hart, args.wptr)
-    if result.ok:
-        print(f"PASS: hart {args.hart}, {result.bytes_checked} bytes and "
-              f"{result.stamps_checked} timestamps match the model")
-        return 0
-    for problem in result.problems:
-        print(f"FAIL: hart {args.hart}, {problem}")
-    return EXIT_MISMATCH
+    result = compare.compare_sink(model, image, args.hart, args.wptr, args.full)
+    if not result.ok:
+        for problem in result.problems:
+            print(f"FAIL: hart {args.hart}, {problem}")
+        return EXIT_MISMATCH
+
+    checked = f"{result.bytes_checked} bytes and {result.stamps_checked} timestamps"
+    if result.undecodable:
+        held = (f"its {checked} match the end of the model's stream" if result.bytes_checked
+                else "it has no frames in the image")
+        print(f"PASS: hart {args.hart} has no entry point after the oldest segment, so there "
+              f"is no decodable data, and {held}")
+    elif args.full:
+        print(f"PASS: hart {args.hart}, {checked} match the model, and the sink stopped "
+              f"{result.unwritten} bytes before the end of the model's stream")
+    else:
+        print(f"PASS: hart {args.hart}, {checked} match the model")
+    return 0
 
 
 def command_stats(args):
@@ -199,6 +228,9 @@ def _parser():
     decode.add_argument("--wptr", type=lambda text: int(text, 0),
                         help="offset of the oldest segment of a wrapped image")
     decode.add_argument("--stream", action="store_true", help="the trace is one hart's stream")
+    decode.add_argument("--full", action="store_true",
+                        help="the sink stopped full, so the stream may end at any frame and "
+                             "the end of the image is a gap")
     decode.set_defaults(run=command_decode)
 
     comparison = commands.add_parser(
@@ -213,6 +245,9 @@ def _parser():
     comparison.add_argument("--hart", type=int, default=0, help="hart to compare (default 0)")
     comparison.add_argument("--wptr", type=lambda text: int(text, 0),
                             help="offset of the oldest segment of a wrapped image")
+    comparison.add_argument("--full", action="store_true",
+                            help="the sink stopped full, so the stream may be any whole-frame "
+                                 "prefix of the model's stream")
     comparison.set_defaults(run=command_compare)
 
     stats = commands.add_parser(

@@ -53,6 +53,8 @@ class Comparison:
         self.bytes_checked = 0
         self.stamps_checked = 0
         self.last_stamp = None
+        self.undecodable = False
+        self.unwritten = 0
 
     @property
     def ok(self):
@@ -62,69 +64,184 @@ class Comparison:
         self.problems.append(text)
 
 
-def compare_stream(epochs, data, entries, wrapped=False):
+def compare_stream(epochs, data, entries, wrapped=False, full=False):
     """Compare one hart's observed stream with the model's epochs."""
     result = Comparison()
-    chunks = [chunk for chunk in _split_restarts(data, entries) if chunk[0]]
     candidates = [(number, epoch) for number, epoch in enumerate(epochs) if epoch.data]
+    if wrapped and full:
+        raise ValueError("a sink that stopped full never wraps")
+    if wrapped and not entries:
+        _check_undecodable(result, candidates, data)
+        return result
+
+    skipped = entries[0] if wrapped else 0
+    chunks = [chunk for chunk in _split_restarts(data[skipped:],
+                                                 [offset - skipped for offset in entries])
+              if chunk[0]]
     last_number = candidates[-1][0] if candidates else None
     position = 0
 
     if not chunks:
-        if candidates:
+        if candidates and not full:
             result.problem("no frames of this hart in the sink, the model expects "
                            f"{len(candidates[-1][1].data)} bytes")
+        result.unwritten = sum(len(epoch.data) for _, epoch in candidates)
         return result
 
     # A stream that a restart cut may have lost all its frames, so a chunk can
-    # skip streams. A wrapped image can start anywhere in its first stream.
+    # skip streams. A wrapped image is checked from the first entry point.
     for chunk_number, (observed, observed_entries) in enumerate(chunks):
-        search = wrapped and chunk_number == 0
-        match = _find(candidates, position, observed, search)
-        if match is None and not search:
-            match = _find(candidates, position, observed[:FRAME_BYTES], False)
-        if match is None:
-            _report_mismatch(result, candidates[position:], observed, search)
-            return result
+        if wrapped and chunk_number == 0 and observed[0] != RESTART_HEADER:
+            match = _locate_entry(result, candidates, chunks)
+            if match is not None and skipped:
+                match, observed, observed_entries = _extend_back(
+                    result, match, data[:skipped], observed, observed_entries)
+            if match is None:
+                return result
+        else:
+            match = _find(candidates, position, observed, observed_entries)
+            if match is None:
+                match = _find(candidates, position, observed[:FRAME_BYTES])
+            if match is None:
+                _report_mismatch(result, candidates[position:], observed)
+                return result
 
         index, number, epoch, mask, offset = match
         position = index + 1
         _check_chunk(result, number, epoch, mask, offset, observed, observed_entries,
-                     final=number == last_number)
+                     final=number == last_number and not full)
         if not result.ok:
             return result
+        if full and chunk_number == len(chunks) - 1:
+            result.unwritten = len(epoch.data) - offset - len(observed)
+            result.unwritten += sum(len(later.data) for _, later in candidates[position:])
 
-    if position != len(candidates):
+    if position != len(candidates) and not full:
         result.problem(f"the stream after restart {candidates[-1][0]} is missing from the sink")
     return result
 
 
-def _find(candidates, position, observed, search):
-    """First stream, and offset in it, that holds the observed bytes."""
-    for index in range(position, len(candidates)):
+def _check_undecodable(result, candidates, data):
+    """A wrapped hart without an entry point must hold the end of the model's stream."""
+    result.undecodable = True
+    if not data:
+        return
+    if not candidates:
+        result.problem(f"{len(data)} observed bytes that the model does not expect")
+        return
+    number, epoch = candidates[-1]
+    offset = len(epoch.data) - len(data)
+    if offset < 0:
+        result.problem(f"{len(data)} observed bytes without an entry point, but the model's "
+                       f"stream {number} holds only {len(epoch.data)}")
+        return
+    _check_chunk(result, number, epoch, _mask(epoch), offset, data, set(), final=True)
+
+
+def _locate_entry(result, candidates, chunks):
+    """The model's aligned SYNC at which a wrapped image's first entry point lies.
+
+    Without a restart after it, the first chunk ends where the model's last
+    stream ends, so its place is exact. Otherwise it lies in a stream before
+    the one the next chunk begins, and the latest aligned SYNC there whose
+    bytes, timestamps and entry flags fit is taken.
+    """
+    observed, observed_entries = chunks[0]
+    if len(chunks) == 1:
+        index = len(candidates) - 1
         number, epoch = candidates[index]
+        offset = len(epoch.data) - len(observed)
+        if offset < 0:
+            result.problem(f"{len(observed)} observed bytes from the first entry point, but the "
+                           f"model's stream {number} holds only {len(epoch.data)}")
+            return None
+        return index, number, epoch, _mask(epoch), offset
+
+    following = _find(candidates, 0, *chunks[1])
+    bound = following[0] if following else len(candidates)
+    places = [(index, frame * FRAME_BYTES) for index in reversed(range(bound))
+              for frame in sorted(candidates[index][1].entries, reverse=True)]
+    match = _first_fit(candidates, places, observed, observed_entries)
+    if match is None:
+        result.problem(f"no aligned SYNC of the model begins the {len(observed)} bytes from the "
+                       "first entry point")
+    return match
+
+
+def _extend_back(result, match, ahead, observed, observed_entries):
+    """Put the frames ahead of the first entry point back in front of it."""
+    index, number, epoch, mask, offset = match
+    if offset < len(ahead):
+        result.problem(f"{len(ahead)} bytes ahead of the first entry point, but the model's "
+                       f"stream {number} holds only {offset} bytes before the matching SYNC")
+        return None, observed, observed_entries
+    shift = len(ahead) // FRAME_BYTES
+    return ((index, number, epoch, mask, offset - len(ahead)), ahead + observed,
+            {frame + shift for frame in observed_entries})
+
+
+def _find(candidates, position, observed, observed_entries=None):
+    """First stream from position that begins with the observed bytes."""
+    places = [(index, 0) for index in range(position, len(candidates))]
+    return _first_fit(candidates, places, observed, observed_entries)
+
+
+def _first_fit(candidates, places, observed, observed_entries=None):
+    """The first place where everything fits, else the first where the bytes fit.
+
+    Timestamps and entry flags tell apart two places with the same bytes, such
+    as the syncs of one loop, so that a chunk is not matched to the wrong pass.
+    """
+    fallback = None
+    for index, offset in places:
+        number, epoch = candidates[index]
+        if offset + min(len(observed), FRAME_BYTES) > len(epoch.data):
+            continue
         mask = _mask(epoch)
-        if search:
-            offsets = range(0, len(epoch.data) - len(observed) + 1, FRAME_BYTES)
-        else:
-            offsets = (0,)
-        for offset in offsets:
-            if _first_difference(epoch.data, mask, offset, observed) is None:
-                return index, number, epoch, mask, offset
-    return None
+        if _first_difference(epoch.data, mask, offset, observed) is not None:
+            continue
+        match = index, number, epoch, mask, offset
+        if offset + len(observed) <= len(epoch.data) and _stamps_fit(epoch, offset, observed) \
+                and _flags_fit(epoch, offset, observed, observed_entries):
+            return match
+        if fallback is None:
+            fallback = match
+    return fallback
 
 
-def _report_mismatch(result, candidates, observed, search):
+def _stamp_fits(stamp, observed, low):
+    """Whether the timestamp at low lies in the window, judged by its low bytes when cut."""
+    size = min(TIMESTAMP_BYTES, len(observed) - low)
+    value = int.from_bytes(observed[low:low + size], "little")
+    if size == TIMESTAMP_BYTES:
+        return abs(value - stamp.timebase) <= TIMESTAMP_WINDOW
+    return (value - stamp.timebase + TIMESTAMP_WINDOW) % (1 << 8 * size) <= 2 * TIMESTAMP_WINDOW
+
+
+def _stamps_fit(epoch, offset, observed):
+    end = offset + len(observed)
+    return all(_stamp_fits(stamp, observed, stamp.offset - offset) for stamp in epoch.stamps
+               if offset <= stamp.offset < end)
+
+
+def _flags_fit(epoch, offset, observed, observed_entries):
+    if observed_entries is None:
+        return True
+    first = offset // FRAME_BYTES
+    wanted = {frame - first for frame in epoch.entries
+              if first <= frame < first + len(observed) // FRAME_BYTES}
+    return wanted == set(observed_entries)
+
+
+def _report_mismatch(result, candidates, observed):
     if not candidates:
         result.problem(f"{len(observed)} observed bytes that the model does not expect")
         return
     number, epoch = candidates[0]
-    mask = _mask(epoch)
-    offset = max(len(epoch.data) - len(observed), 0) if search else 0
-    index = _first_difference(epoch.data, mask, offset, observed)
+    index = _first_difference(epoch.data, _mask(epoch), 0, observed)
     if index is None:
-        index = min(len(observed), len(epoch.data) - offset)
-    _byte_problem(result, number, epoch, offset + index, observed, index)
+        index = min(len(observed), len(epoch.data))
+    _byte_problem(result, number, epoch, index, observed, index)
 
 
 def _byte_problem(result, number, epoch, where, observed, index):
@@ -162,16 +279,18 @@ def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries
 
     # TIMESTAMPS
     for stamp in epoch.stamps:
-        if not offset <= stamp.offset <= end - TIMESTAMP_BYTES:
+        if not offset <= stamp.offset < end:
             continue
         low = stamp.offset - offset
         value = int.from_bytes(observed[low:low + TIMESTAMP_BYTES], "little")
         result.stamps_checked += 1
-        if abs(value - stamp.timebase) > TIMESTAMP_WINDOW:
+        if not _stamp_fits(stamp, observed, low):
             result.problem(f"stream {number} byte offset {stamp.offset}: timestamp 0x{value:x} "
                            f"is outside 0x{stamp.timebase:x} +/- {TIMESTAMP_WINDOW} of the "
                            f"group at cycle {stamp.cycle}")
             return
+        if stamp.offset + TIMESTAMP_BYTES > end:
+            continue
         if result.last_stamp is not None and value < result.last_stamp:
             result.problem(f"stream {number} byte offset {stamp.offset}: timestamp 0x{value:x} "
                            f"is below the previous 0x{result.last_stamp:x}")
@@ -179,6 +298,6 @@ def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries
         result.last_stamp = value
 
 
-def compare_sink(encoder, image, hart, wptr=None):
+def compare_sink(encoder, image, hart, wptr=None, full=False):
     data, entries = hart_stream(image, hart, wptr)
-    return compare_stream(encoder.epochs, data, entries, wrapped=wptr is not None)
+    return compare_stream(encoder.epochs, data, entries, wrapped=wptr is not None, full=full)

@@ -99,6 +99,7 @@ class Decoder:
         self.bits = []
         self.targets = []
         self.jcount = 0
+        self.kept = 0
 
     # STATE
     def _gap(self, reason):
@@ -157,10 +158,9 @@ class Decoder:
         return value
 
     # WALK
-    def _walk(self, resolve_point):
-        """Use every bit and target, then follow the counted jumps to the point."""
+    def _follow(self, out):
+        """Walk until every bit and target is used, and return the pc reached."""
         image = self.image
-        out = self.segments[-1]
         bits = self.bits
         pc = self.pc
         bit_index = 0
@@ -183,6 +183,7 @@ class Decoder:
                 bit_index += 1
                 pc = (pc + info.offset) & MASK64 if taken else fall
                 jumps = 0
+                self.kept = len(out)
             elif cls == isa.JAL:
                 if info.kind == isa.KIND_CALL:
                     self._push(fall)
@@ -212,9 +213,17 @@ class Decoder:
                     self._push(fall)
                 pc = canonical(target, self.config.va)
                 jumps = 0
+                self.kept = len(out)
             else:
                 pc = fall
+        return pc
 
+    def _walk(self, resolve_point):
+        """Use every bit and target, then follow the counted jumps to the point."""
+        pc = self._follow(self.segments[-1])
+
+        image = self.image
+        out = self.segments[-1]
         point = resolve_point()
         jumps = 0
         steps = 0
@@ -245,6 +254,20 @@ class Decoder:
         self.bits = []
         self.targets = []
         self.jcount = 0
+
+    def _drain(self):
+        """Walk as far as the bits and targets held at the end of a cut image reach.
+
+        The walk keeps the PCs up to the last decision it took. Any error after
+        that is ignored, because the cut can hide a trap or a barrier ahead of it.
+        """
+        out = self.segments[-1]
+        self.kept = len(out)
+        try:
+            self._follow(out)
+        except DecodeError:
+            pass
+        del out[self.kept:]
 
     def _barrier(self, resolve_point):
         if self.pc is None:
@@ -308,8 +331,12 @@ class Decoder:
                                              self.config.va))
             self._gap("overflow" if packet_type == OVF else "stop")
 
-    def run(self, data, entries=None, wrapped=False):
-        """Decode one hart's stream. entries are byte offsets of entry-point frames."""
+    def run(self, data, entries=None, wrapped=False, full=False):
+        """Decode one hart's stream. entries are byte offsets of entry-point frames.
+
+        With full the stream ends where the sink stopped, so a packet cut at the
+        end is dropped and the end is a gap.
+        """
         entries = sorted(entries or ())
         pos = 0
         if wrapped:
@@ -317,6 +344,7 @@ class Decoder:
             pos = entries[0] if entries else len(data)
         following = 0
         end = len(data)
+        cut = False
 
         while pos < end:
             while following < len(entries) and entries[following] <= pos:
@@ -337,22 +365,30 @@ class Decoder:
                     self._gap("packet cut at an entry point")
                     pos = limit
                     continue
+                if full:
+                    cut = True
+                    break
                 self._error(f"stream ends inside a {PACKET_NAMES[header & 0xF]} at offset {pos}")
                 break
             self._packet(data, pos, length)
             pos += length
 
-        if self.pc is not None and (self.bits or self.targets):
+        if full:
+            if self.pc is not None:
+                self._drain()
+            if cut or self.pc is not None:
+                self._gap("end of image")
+        elif self.pc is not None and (self.bits or self.targets):
             self.errors.append("stream ends with bits or targets after the last barrier")
         return self
 
 
-def decode(image, data, entries=None, wrapped=False):
-    return Decoder(image).run(data, entries, wrapped)
+def decode(image, data, entries=None, wrapped=False, full=False):
+    return Decoder(image).run(data, entries, wrapped, full)
 
 
 # COMMIT LOG CHECK
-def check_segments(segments, log_pcs):
+def check_segments(segments, log_pcs, allow_empty=False):
     """Every segment must be a contiguous run of the log, in log order."""
     position = 0
     checked = 0
@@ -364,7 +400,7 @@ def check_segments(segments, log_pcs):
             return False, checked, _mismatch(number, segment, log_pcs, position)
         position = start + len(segment)
         checked += len(segment)
-    if checked == 0:
+    if checked == 0 and not allow_empty:
         return False, 0, "no PCs decoded"
     return True, checked, ""
 

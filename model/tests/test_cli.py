@@ -129,3 +129,64 @@ def test_bad_config_refused(synthetic, tmp_path):
     bad.write_text(json.dumps(dict(NOMINAL, va=40)))
     result = run("encode", "--commits", synthetic["calls"].commits_path, "--cfg", bad)
     assert result.returncode == 2 and b"va 40" in result.stderr
+
+
+def driven_files(program, hart, directory):
+    groups, decisions = drive(program, hart)
+    records_path = directory / f"{program.name}.records"
+    decisions_path = directory / f"{program.name}.decisions"
+    with open(records_path, "w") as handle:
+        records.write_groups(groups, handle)
+    with open(decisions_path, "w") as handle:
+        records.write_decisions(decisions, handle)
+    return records_path, decisions_path, encoder.encode_driven(groups, decisions,
+                                                               encoder.Config(**NOMINAL))
+
+
+def test_full_sink_options(synthetic, cfg, tmp_path):
+    program = synthetic["dispatch"]
+    records_path, decisions_path, model = driven_files(program, 1, tmp_path)
+    other = encoder.encode_commit_records(synthetic["calls"].records, encoder.Config(**NOMINAL))
+    image = sink.build_image([sink_stream(other), sink_stream(model)])
+    stopped = tmp_path / "stopped.bin"
+    stopped.write_bytes(image[:len(image) // 2 // sink.SEGMENT_BYTES * sink.SEGMENT_BYTES])
+
+    compare_arguments = ["compare", "--records", records_path, "--decisions", decisions_path,
+                         "--cfg", cfg, "--trace", stopped, "--hart", 1]
+    passed = run(*compare_arguments, "--full")
+    assert passed.returncode == 0 and b"stopped" in passed.stdout, passed.stdout
+    assert run(*compare_arguments).returncode == 1
+
+    decode_arguments = ["decode", "--elf", program.elf_path, "--trace", stopped, "--hart", 1,
+                        "--check", program.commits_path]
+    checked = run(*decode_arguments, "--full")
+    assert checked.returncode == 0 and b"end of image" in checked.stdout, checked.stdout
+    assert run(*decode_arguments).returncode == 1
+
+    for arguments in (compare_arguments, decode_arguments):
+        refused = run(*arguments, "--full", "--wptr", 0)
+        assert refused.returncode == 2 and b"exclude each other" in refused.stderr
+
+
+def test_wrapped_hart_without_entry_point(synthetic, cfg, tmp_path):
+    program = synthetic["far"]
+    records_path, decisions_path, model = driven_files(program, 0, tmp_path)
+    small = encoder.Config(**dict(NOMINAL, bmap=1, jtc=0, ras=0, sync_per=16))
+    other = encoder.encode_commit_records(synthetic["calls"].records, small)
+    image = sink.build_image([sink_stream(other), sink_stream(model)], [3, 0])
+    for size in range(sink.SEGMENT_BYTES, len(image), sink.SEGMENT_BYTES):
+        wrapped, wptr = sink.wrap_image(image, size)
+        data, entries = sink.hart_stream(wrapped, 1, wptr)
+        if data and not entries:
+            break
+    else:
+        raise AssertionError("no buffer size leaves hart 1 frames without an entry point")
+    trace = tmp_path / "wrapped.bin"
+    trace.write_bytes(wrapped)
+
+    compared = run("compare", "--records", records_path, "--decisions", decisions_path,
+                   "--cfg", cfg, "--trace", trace, "--hart", 1, "--wptr", wptr)
+    assert compared.returncode == 0 and b"no decodable data" in compared.stdout, compared.stdout
+    checked = run("decode", "--elf", program.elf_path, "--trace", trace, "--hart", 1,
+                  "--wptr", wptr, "--check", program.commits_path)
+    assert checked.returncode == 0 and b"0 PCs" in checked.stdout, checked.stdout

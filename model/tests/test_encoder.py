@@ -302,10 +302,12 @@ def test_decisions_out_of_order_refused(script):
         encode_driven(groups, decisions, config())
 
 
-def test_untraced_group_with_open_trace_refused():
-    groups, decisions = driven([[block(BASE)], [block(BASE)]], ["A", "N"])
-    with pytest.raises(ModelError):
-        encode_driven(groups, decisions, config())
+def test_untraced_group_waits_for_stop_marker():
+    groups, decisions = driven([[block(BASE)], [block(BASE + 0x40)], [block(BASE + 0x80)]],
+                               ["A", "N", "N", "S"])
+    model = encode_driven(groups, decisions, config())
+    assert names(model.stream) == ["SYNC", "STOP"]
+    assert packets(model.stream)[1][1] == bytes([0x08, 0x04])
 
 
 def test_group_without_decision_refused():

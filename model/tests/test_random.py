@@ -71,13 +71,17 @@ def random_decisions(grouped, generator):
     return groups, decisions
 
 
-def random_run(program, config, generator):
+def random_model(program, config, generator):
     groups, decisions = random_decisions(random_groups(program.records, generator), generator)
     model = encoder.encode_driven(groups, decisions, config)
     for epoch in model.epochs:
         check_stream(epoch)
     assert len(model.epochs[-1].data) % FRAME_BYTES == 0
+    return model
 
+
+def random_run(program, config, generator):
+    model = random_model(program, config, generator)
     data, entries = sink_stream(model)
     image = sink.build_image([(data, entries)])
     assert compare.compare_sink(model, image, 0).ok
@@ -102,3 +106,33 @@ def test_random_grouping_and_decisions(synthetic, seed):
 @pytest.mark.parametrize("name, seed", [("interp_table", 1), ("sys_counter", 2)])
 def test_random_decisions_program(name, seed):
     random_run(real_program(name), ROUND_TRIP_CONFIGS[seed], random.Random(seed))
+
+
+def decodes(program, image, wptr=None, full=False):
+    data, entries = sink.hart_stream(image, 0, wptr)
+    result = decoder.decode(program.image, data, entries, wptr is not None, full)
+    assert result.errors == []
+    ok, _, message = decoder.check_segments(result.segments, program.pcs, allow_empty=True)
+    assert ok, message
+    return entries
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_random_stopped_and_wrapped_sinks(synthetic, seed):
+    generator = random.Random(100 + seed)
+    program = synthetic[sorted(synthetic)[seed]]
+    config = ROUND_TRIP_CONFIGS[seed]._replace(sync_per=16)
+    model = random_model(program, config, generator)
+    image = sink.build_image([sink_stream(model)])
+    segments = len(image) // sink.SEGMENT_BYTES
+
+    for count in sorted(generator.sample(range(segments), min(segments, 6))):
+        stopped = image[:count * sink.SEGMENT_BYTES]
+        assert compare.compare_sink(model, stopped, 0, full=True).ok
+        decodes(program, stopped, full=True)
+
+    for count in sorted(generator.sample(range(1, segments), min(segments - 1, 6))):
+        wrapped, wptr = sink.wrap_image(image, count * sink.SEGMENT_BYTES)
+        result = compare.compare_sink(model, wrapped, 0, wptr)
+        assert result.ok, f"{count} segments: {result.problems}"
+        assert decodes(program, wrapped, wptr) or result.undecodable

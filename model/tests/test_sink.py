@@ -277,3 +277,250 @@ def test_compare_restart_with_first_stream_lost(harts):
     result = compare.compare_sink(model, sink.build_image([(b"", set()), (b"", set()),
                                                           (data, entries)]), 2)
     assert result.ok, result.problems
+
+
+# STOP ON FULL
+def stopped_images(image):
+    """The image as a sink that stops when full holds it, at every segment."""
+    return [image[:size] for size in range(0, len(image), sink.SEGMENT_BYTES)]
+
+
+def test_full_sink_at_every_segment(harts, image):
+    strict_failures = 0
+    for stopped in stopped_images(image):
+        for hart, (program, model, _) in enumerate(harts):
+            result = compare.compare_sink(model, stopped, hart, full=True)
+            assert result.ok, f"hart {hart} at {len(stopped)} bytes: {result.problems}"
+            strict_failures += not compare.compare_sink(model, stopped, hart).ok
+
+            data, entries = sink.hart_stream(stopped, hart)
+            decoded_result = decoder.decode(program.image, data, entries, full=True)
+            assert decoded_result.errors == []
+            ok, _, message = decoder.check_segments(decoded_result.segments, program.pcs,
+                                                    allow_empty=True)
+            assert ok, f"hart {hart} at {len(stopped)} bytes: {message}"
+    assert strict_failures >= len(stopped_images(image))
+
+
+def test_full_empty_hart(harts):
+    _, model, _ = harts[0]
+    empty = sink.build_image([(b"", set()), harts[1][2]])
+    result = compare.compare_sink(model, empty, 0, full=True)
+    assert result.ok and result.bytes_checked == 0
+    assert result.unwritten == len(model.output())
+    strict = compare.compare_sink(model, empty, 0)
+    assert not strict.ok and "no frames" in strict.problems[0]
+
+
+def truncated(harts, hart, frames, change=None):
+    streams = [stream for _, _, stream in harts]
+    data = bytearray(streams[hart][0][:frames * FRAME_BYTES])
+    entries = {frame for frame in streams[hart][1] if frame < frames}
+    if change:
+        change(data, entries)
+    streams[hart] = (bytes(data), entries)
+    return sink.build_image(streams)
+
+
+def test_full_prefix_still_checked(harts):
+    _, model, _ = harts[0]
+    frames = len(model.output()) // FRAME_BYTES // 2
+    where = next(packet.offset for packet in model.stream.packets
+                 if FRAME_BYTES < packet.offset < frames * FRAME_BYTES
+                 and packet.type == encoder.ADDR)
+
+    result = compare.compare_sink(model, truncated(harts, 0, frames), 0, full=True)
+    assert result.ok
+    assert result.bytes_checked == frames * FRAME_BYTES
+    assert result.unwritten == len(model.output()) - frames * FRAME_BYTES
+
+    def change(data, entries):
+        data[where] ^= 0x20
+    changed = compare.compare_sink(model, truncated(harts, 0, frames, change), 0, full=True)
+    assert not changed.ok and f"byte offset {where}:" in changed.problems[0]
+
+    def remove(data, entries):
+        del data[FRAME_BYTES:2 * FRAME_BYTES]
+    missing = compare.compare_sink(model, truncated(harts, 0, frames, remove), 0, full=True)
+    assert not missing.ok
+
+
+def test_full_cut_timestamp_checked_by_low_bytes(harts):
+    _, model, _ = harts[0]
+    stamp = next(stamp for stamp in model.stream.stamps
+                 if stamp.offset // FRAME_BYTES != (stamp.offset + 7) // FRAME_BYTES)
+    frames = (stamp.offset + 7) // FRAME_BYTES
+    assert compare.compare_sink(model, truncated(harts, 0, frames), 0, full=True).ok
+
+    def change(data, entries):
+        data[stamp.offset] = (data[stamp.offset] + 100) % 256
+    result = compare.compare_sink(model, truncated(harts, 0, frames, change), 0, full=True)
+    assert not result.ok and "timestamp" in result.problems[0]
+
+
+def test_full_restarted_hart_stops_in_first_stream(harts):
+    _, model, (data, _) = harts[2]
+    assert len(model.epochs) == 2
+    frames = len(model.epochs[0].data) // FRAME_BYTES // 2
+    result = compare.compare_sink(model, truncated(harts, 2, frames), 2, full=True)
+    assert result.ok, result.problems
+    strict = compare.compare_sink(model, truncated(harts, 2, frames), 2)
+    assert not strict.ok
+
+
+def test_full_decode_drains_open_map(synthetic):
+    program = synthetic["calls"]
+    model = encoder.encode_commit_records(program.records, HART_CONFIGS[0])
+    kinds = [packet.type for packet in model.stream.packets]
+    assert kinds.count(encoder.SYNC) == 1 and kinds[-2:] == [encoder.STOP, encoder.PAD]
+
+    half = model.output()[:len(model.output()) // 2 // FRAME_BYTES * FRAME_BYTES]
+    result = decoder.decode(program.image, half, full=True)
+    assert result.errors == []
+    assert result.gaps == ["end of image"]
+    decoded_pcs = [pc for segment in result.segments for pc in segment]
+    assert 0 < len(decoded_pcs) < len(program.pcs)
+    assert decoded_pcs == program.pcs[:len(decoded_pcs)]
+
+    assert decoder.decode(program.image, half).errors
+
+
+def test_full_decode_drops_cut_packet(synthetic):
+    program = synthetic["syscall"]
+    model = encoder.encode_commit_records(program.records, HART_CONFIGS[0])
+    cut = restart_cut(model.stream)
+    result = decoder.decode(program.image, model.output()[:cut], full=True)
+    assert result.errors == []
+    assert result.gaps[-1] == "end of image"
+    ok, checked, message = decoder.check_segments(result.segments, program.pcs)
+    assert ok and checked > 0, message
+
+    strict = decoder.decode(program.image, model.output()[:cut])
+    assert "stream ends inside a TRAP" in strict.errors[0]
+
+
+@pytest.mark.parametrize("name", HART_PROGRAMS)
+@pytest.mark.parametrize("config", HART_CONFIGS[:3], ids=["nominal", "small", "bmap1"])
+def test_full_decode_every_frame(synthetic, name, config):
+    program = synthetic[name]
+    data = encoder.encode_commit_records(program.records, config).output()
+    counts = []
+    for frames in range(len(data) // FRAME_BYTES + 1):
+        result = decoder.decode(program.image, data[:frames * FRAME_BYTES], full=True)
+        assert result.errors == [], f"{frames} frames: {result.errors}"
+        ok, checked, message = decoder.check_segments(result.segments, program.pcs,
+                                                      allow_empty=True)
+        assert ok, f"{frames} frames: {message}"
+        counts.append(checked)
+    assert counts == sorted(counts)
+    assert counts[-1] == len(program.pcs)
+
+
+# WRAPPED WITHOUT AN ENTRY POINT
+@pytest.fixture(scope="module")
+def early_end(synthetic):
+    """A long hart 0 with periodic syncs and a hart 1 whose program ends early."""
+    config = Config(va=48, bmap=1, jtc=0, ras=0, sync_per=16)
+    long_model = encoder.encode_commit_records(synthetic["calls"].records, config)
+    short_model = encoder.encode_commit_records(synthetic["far"].records, HART_CONFIGS[0])
+    assert len(short_model.stream.entries) == 1
+    full_image = sink.build_image([sink_stream(long_model), sink_stream(short_model)], [3, 0])
+
+    cases = {}
+    for size in range(sink.SEGMENT_BYTES, len(full_image), sink.SEGMENT_BYTES):
+        wrapped, wptr = sink.wrap_image(full_image, size)
+        data, entries = sink.hart_stream(wrapped, 1, wptr)
+        if not entries:
+            cases.setdefault("tail" if data else "none", (wrapped, wptr, data))
+    assert set(cases) == {"tail", "none"}
+    return long_model, short_model, cases
+
+
+@pytest.mark.parametrize("case", ["tail", "none"])
+def test_wrapped_hart_without_entry_point(synthetic, early_end, case):
+    long_model, short_model, cases = early_end
+    wrapped, wptr, data = cases[case]
+
+    result = compare.compare_sink(short_model, wrapped, 1, wptr)
+    assert result.ok, result.problems
+    assert result.undecodable and result.bytes_checked == len(data)
+    assert compare.compare_sink(long_model, wrapped, 0, wptr).ok
+
+    program = synthetic["far"]
+    result = decoder.decode(program.image, data, [], wrapped=True)
+    assert result.errors == [] and not any(result.segments)
+    stream, entries = sink.hart_stream(wrapped, 0, wptr)
+    ok, _, message = decoder.check_segments(
+        decoder.decode(synthetic["calls"].image, stream, entries, wrapped=True).segments,
+        synthetic["calls"].pcs)
+    assert ok, message
+
+
+def test_wrapped_tail_without_entry_point_still_checked(early_end):
+    _, short_model, cases = early_end
+    _, _, data = cases["tail"]
+    changed = bytearray(data)
+    changed[0] ^= 0x01
+    result = compare.compare_stream(short_model.epochs, bytes(changed), [], wrapped=True)
+    assert not result.ok and "byte offset" in result.problems[0]
+
+
+@pytest.fixture(scope="module")
+def wrapped_calls(synthetic):
+    config = Config(va=48, bmap=1, jtc=0, ras=0, sync_per=16)
+    model = encoder.encode_commit_records(synthetic["calls"].records, config)
+    other = encoder.encode_commit_records(synthetic["dispatch"].records, config)
+    wrapped, wptr = sink.wrap_image(sink.build_image([sink_stream(model), sink_stream(other)]),
+                                    4 * sink.SEGMENT_BYTES)
+    data, entries = sink.hart_stream(wrapped, 0, wptr)
+    assert entries[0] >= FRAME_BYTES
+    return model, data, entries
+
+
+def test_wrapped_checks_from_entry_point(wrapped_calls):
+    model, data, entries = wrapped_calls
+    result = compare.compare_stream(model.epochs, data, entries, wrapped=True)
+    assert result.ok and not result.undecodable
+    assert result.bytes_checked == len(data)
+
+    for where in (entries[0] + 1, len(data) - FRAME_BYTES, entries[0] - 1):
+        changed = bytearray(data)
+        changed[where] ^= 0x04
+        result = compare.compare_stream(model.epochs, bytes(changed), entries, wrapped=True)
+        assert not result.ok, f"byte {where} changed"
+
+    unflagged = compare.compare_stream(model.epochs, data, entries[1:], wrapped=True)
+    assert not unflagged.ok and "entry flag 0, expected 1" in unflagged.problems[0]
+
+
+def test_wrapped_at_every_size(harts, image):
+    undecodable = 0
+    for size in range(sink.SEGMENT_BYTES, len(image), sink.SEGMENT_BYTES):
+        wrapped, wptr = sink.wrap_image(image, size)
+        for hart, (program, model, _) in enumerate(harts):
+            result = compare.compare_sink(model, wrapped, hart, wptr)
+            assert result.ok, f"hart {hart} in {size} bytes: {result.problems}"
+            data, entries = sink.hart_stream(wrapped, hart, wptr)
+            decoded_result = decoder.decode(program.image, data, entries, wrapped=True)
+            assert decoded_result.errors == []
+            if not entries:
+                assert result.undecodable and not any(decoded_result.segments)
+                undecodable += 1
+                continue
+            ok, _, message = decoder.check_segments(decoded_result.segments, program.pcs)
+            assert ok, f"hart {hart} in {size} bytes: {message}"
+    assert undecodable
+
+
+def test_wrapped_data_the_model_cannot_hold(early_end, wrapped_calls):
+    _, short_model, cases = early_end
+    _, _, tail = cases["tail"]
+    longer = tail * (len(short_model.output()) // len(tail) + 1)
+    result = compare.compare_stream(short_model.epochs, longer, [], wrapped=True)
+    assert not result.ok and "holds only" in result.problems[0]
+
+    model, data, entries = wrapped_calls
+    extra = bytes(data[:FRAME_BYTES]) * (entries[0] // FRAME_BYTES + len(model.output()))
+    result = compare.compare_stream(model.epochs, extra + data,
+                                    [offset + len(extra) for offset in entries], wrapped=True)
+    assert not result.ok and "ahead of the first entry point" in result.problems[0]
