@@ -63,6 +63,7 @@ help:
 
 # CI
 CI_STEPS := lint test elab mutants-ci
+CI_JOBS ?= 3
 
 ci:
 	@mkdir -p $(BUILD_DIR)
@@ -70,7 +71,7 @@ ci:
 	@failed=0; \
 	for step in $(CI_STEPS); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory -k $$step; then result=pass; else result=FAIL; failed=1; fi; \
+	  if $(MAKE) --no-print-directory -k -j$(CI_JOBS) $$step; then result=pass; else result=FAIL; failed=1; fi; \
 	  printf '%-12s %-5s %5d s\n' $$step $$result $$(( $$(date +%s) - start )) >> $(BUILD_DIR)/ci_summary.txt; \
 	done; \
 	echo "ci summary:"; cat $(BUILD_DIR)/ci_summary.txt; \
@@ -131,8 +132,9 @@ elab-%: $(SYN_LIST) $(MACRO_BLACKBOXES)
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # TESTS
-# The model's round trips read the programs and their commit logs.
-model-test: | commits
+# The model's round trips and the testbenches read the programs and their
+# commit logs.
+model-test tb-ci tb-run: | commits
 
 ifdef TEST
 test: tb-run
@@ -145,16 +147,17 @@ formal: $(FORMAL_ALL)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= bmap packer addr axi
+MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE)
 
 mutants-ci:
 ifeq ($(strip $(MUTANT_UNITS)),)
 	@echo "mutants-ci: skipped, MUTANT_UNITS lists no unit whose own tests pass yet"
 else
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) $(addprefix --unit ,$(MUTANT_UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE) $(addprefix --unit ,$(MUTANT_UNITS))
 endif
 
 # COVERAGE

@@ -8,6 +8,7 @@ import os
 import re
 import shutil
 import signal
+import concurrent.futures
 import subprocess
 import sys
 import time
@@ -474,23 +475,29 @@ def command_run(args):
     # Every test must pass on the unchanged RTL before its mutants mean anything.
     budgets = {}
     failed_baseline = set()
-    for test in sorted({row["test"] for row in selected}):
-        copy_dir = os.path.join(work, "baseline")
+
+    def baseline(test):
+        tag = re.sub(r"\W+", "_", test)
+        copy_dir = os.path.join(work, "baseline_" + tag)
         make_copy(copy_dir)
-        log_path = os.path.join(logs, "baseline_%s.log" % re.sub(r"\W+", "_", test))
+        log_path = os.path.join(logs, "baseline_%s.log" % tag)
         code, timed_out, elapsed, _ = run_test(copy_dir, test, args.baseline_timeout, log_path)
-        if code != 0:
-            print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
-                                                       os.path.relpath(log_path, ROOT)))
-            failed_baseline.add(test)
-        else:
-            budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
-            print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]))
         if not args.keep:
             shutil.rmtree(copy_dir)
+        return test, code, timed_out, elapsed, log_path
 
-    results = []
-    for row in selected:
+    tests = sorted({row["test"] for row in selected})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, code, timed_out, elapsed, log_path in pool.map(baseline, tests):
+            if code != 0:
+                print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
+                                                           os.path.relpath(log_path, ROOT)))
+                failed_baseline.add(test)
+            else:
+                budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
+                print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]))
+
+    def mutant(row):
         line = locate(row, ROOT)
         start = time.time()
         if row["test"] in failed_baseline:
@@ -512,10 +519,14 @@ def command_run(args):
                 status = "killed"
             if not args.keep:
                 shutil.rmtree(copy_dir)
-        elapsed = time.time() - start
-        results.append((row, line, status, elapsed))
-        print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
-                                                        elapsed, row["file"], line or row["line"]))
+        return row, line, status, time.time() - start
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, line, status, elapsed in pool.map(mutant, selected):
+            results.append((row, line, status, elapsed))
+            print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
+                                                            elapsed, row["file"], line or row["line"]))
 
     with open(os.path.join(work, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
@@ -607,6 +618,7 @@ def main():
     run.add_argument("--min-timeout", type=float, default=120.0)
     run.add_argument("--timeout-factor", type=float, default=4.0)
     run.add_argument("--baseline-timeout", type=float, default=1800.0)
+    run.add_argument("--jobs", type=int, default=1, help="mutants run side by side")
 
     commands.add_parser("check", parents=[common], help="check that every row still applies")
     commands.add_parser("prune", parents=[common], help="drop rows that do not build or whose line is gone")
