@@ -22,7 +22,9 @@ module tb_top;
   localparam logic [16:0] REG_SINK_WPTR_LO = 17'h030;
   localparam logic [16:0] REG_SINK_WPTR_HI = 17'h034;
   localparam logic [16:0] REG_SINK_IPTR_LO = 17'h038;
+  localparam logic [16:0] REG_SINK_IPTR_HI = 17'h03c;
   localparam logic [16:0] REG_ERR_ADDR_LO = 17'h040;
+  localparam logic [16:0] REG_ERR_ADDR_HI = 17'h044;
   localparam logic [16:0] REG_HART_CFG = 17'h100;
   localparam logic [16:0] REG_OVF_COUNT = 17'h140;
   localparam logic [16:0] BUFFER_WINDOW = 17'h10000;
@@ -37,6 +39,8 @@ module tb_top;
   localparam logic [31:0] STATUS_ERR = 32'h8;
   localparam logic [31:0] ID_VALUE = 32'h5b7e_0100;
   localparam logic [31:0] HART_CFG_RESET = 32'h0f00_1040;
+  localparam logic [63:0] SINK_BASE = 64'h0000_0008_0000_0000;
+  localparam int BURST_BYTES = 256;
 
   // CLOCKS AND RESETS
   logic clk_core = 1'b0;
@@ -208,6 +212,8 @@ module tb_top;
       .awsize (awsize),
       .awburst(awburst),
       .awid   (awid),
+      .awcache(awcache),
+      .awprot (awprot),
       .wvalid (wvalid),
       .wready (wready),
       .wdata  (wdata),
@@ -230,6 +236,8 @@ module tb_top;
   int stall_limit = 1024;
   int ovf_space = 32;
   int max_records;
+  logic [31:0] sink_size = 32'h0100_0000;
+  bit random_weights = 1'b1;
   string retire_path[HARTS];
   string elf_path[HARTS];
   string commits_path[HARTS];
@@ -352,24 +360,27 @@ module tb_top;
   task automatic configure();
     logic [31:0] weights;
     apb.check(REG_ID, ID_VALUE);
-    apb.write(REG_SINK_BASE_LO, 32'h0000_0000);
-    apb.write(REG_SINK_BASE_HI, 32'h0000_0008);
-    apb.write(REG_SINK_SIZE_LO, 32'h0100_0000);
+    apb.write(REG_SINK_BASE_LO, SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, SINK_BASE[63:32]);
+    apb.write(REG_SINK_SIZE_LO, sink_size);
     apb.write(REG_SINK_SIZE_HI, 32'h0000_0000);
     for (int h = 0; h < HARTS; h++) apb.write(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
     apb.write(REG_SYNC_PER, 32'(sync_per));
     apb.write(REG_STALL_LIMIT, 32'(stall_limit));
     apb.write(REG_OVF_SPACE, 32'(ovf_space));
-    weights = rng.next();
+    weights = random_weights ? rng.next() : 32'h0;
     apb.write(REG_FUNNEL_WEIGHT, weights);
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
     apb.check(REG_FUNNEL_WEIGHT, weights);
   endtask
 
-  task automatic start_session(bit wrap, logic [7:0] harts);
+  task automatic start_session(bit wrap, logic [7:0] harts, bit system_memory = 1'b0);
+    logic [31:0] ctrl;
+    ctrl = CTRL_EN | (wrap ? CTRL_WRAP : 32'h0) | (system_memory ? CTRL_SINK_AXI : 32'h0);
+    if (system_memory) axi.open_window(SINK_BASE, longint'(sink_size));
     apb.write(REG_HART_EN, {24'h0, harts});
-    apb.write(REG_CTRL, CTRL_EN | (wrap ? CTRL_WRAP : 32'h0));
-    apb.check(REG_CTRL, CTRL_EN | (wrap ? CTRL_WRAP : 32'h0), CTRL_EN | CTRL_WRAP);
+    apb.write(REG_CTRL, ctrl);
+    apb.check(REG_CTRL, ctrl, CTRL_EN | CTRL_WRAP | CTRL_SINK_AXI);
   endtask
 
   task automatic flush_session();
@@ -492,12 +503,102 @@ module tb_top;
     end
   endfunction
 
+  // SYSTEM MEMORY READBACK
+  logic [31:0] axi_wptr;
+  logic [31:0] axi_iptr;
+  logic [63:0] error_address;
+  bit sink_error;
+
+  // Pointers, error state and WRAPPED against the bursts and responses that
+  // the memory model saw.
+  task automatic read_axi_registers();
+    logic [31:0] status;
+    logic [31:0] high;
+    logic [31:0] low;
+    longint unsigned expected_wptr = axi.offset_of(axi.ok_prefix);
+    longint unsigned expected_iptr = axi.offset_of(axi.aw_count);
+    bit expected_wrapped = axi.ok_prefix * BURST_BYTES >= longint'(sink_size);
+
+    apb.read(REG_SINK_WPTR_LO, axi_wptr);
+    apb.read(REG_SINK_WPTR_HI, high);
+    if (high != 0) fail($sformatf("SINK_WPTR_HI 0x%08h", high));
+    apb.read(REG_SINK_IPTR_LO, axi_iptr);
+    apb.read(REG_SINK_IPTR_HI, high);
+    if (high != 0) fail($sformatf("SINK_IPTR_HI 0x%08h", high));
+    apb.read(REG_ERR_ADDR_LO, low);
+    apb.read(REG_ERR_ADDR_HI, high);
+    error_address = {high, low};
+    apb.read(REG_STATUS, status);
+    sink_error = status[3];
+    wrapped = status[2];
+    full = status[1];
+    note($sformatf("AXI sink: WPTR 0x%05h IPTR 0x%05h ERR %0d ERR_ADDR 0x%h WRAPPED %0d FULL %0d",
+                   axi_wptr, axi_iptr, sink_error, error_address, wrapped, full));
+    note($sformatf("AXI sink: %0d bursts, %0d responses, %0d OKAY before an error, %0d errors, %0d outstanding at most",
+                   axi.aw_count, axi.responses, axi.ok_prefix, axi.errors_sent,
+                   axi.outstanding_high));
+
+    if (longint'(axi_wptr) != expected_wptr)
+      fail($sformatf("SINK_WPTR 0x%05h, expected 0x%05h after %0d OKAY responses", axi_wptr,
+                     expected_wptr, axi.ok_prefix));
+    if (longint'(axi_iptr) != expected_iptr)
+      fail($sformatf("SINK_IPTR 0x%05h, expected 0x%05h after %0d bursts", axi_iptr,
+                     expected_iptr, axi.aw_count));
+    if (sink_error != axi.error_seen)
+      fail($sformatf("STATUS.ERR %0d after %0d error responses", sink_error, axi.errors_sent));
+    if (axi.error_seen && error_address != axi.first_error_address)
+      fail($sformatf("ERR_ADDR 0x%h, first failing burst at 0x%h", error_address,
+                     axi.first_error_address));
+    if (wrapped != expected_wrapped)
+      fail($sformatf("STATUS.WRAPPED %0d after %0d OKAY bursts in a window of 0x%h", wrapped,
+                     axi.ok_prefix, sink_size));
+    if (full) fail("STATUS.FULL set in a circular session");
+    axi.check_quiet();
+  endtask
+
+  // Copy bytes of the window into the image and write it as a sink file.
+  task automatic load_axi_image(longint unsigned offset, longint unsigned bytes, string name);
+    longint unsigned unwritten = 0;
+    logic [127:0] beat;
+    int fd;
+    image_bytes = int'(bytes);
+    image = new[image_bytes];
+    for (int i = 0; i < image_bytes; i += frame_bytes) begin
+      if (!axi.beat_written(offset + longint'(i))) unwritten++;
+      beat = axi.beat_at(offset + longint'(i));
+      for (int b = 0; b < frame_bytes; b++) image[i+b] = beat[8*b+:8];
+    end
+    if (unwritten != 0)
+      fail($sformatf("%s: %0d beats from offset 0x%05h were never written", name, unwritten,
+                     offset));
+    fd = $fopen({out_dir, name}, "wb");
+    for (int i = 0; i < image_bytes; i++) $fwrite(fd, "%c", image[i]);
+    $fclose(fd);
+    note($sformatf("%s: %0d bytes from window offset 0x%05h", name, bytes, offset));
+  endtask
+
+  // Whole segments up to SINK_WPTR, or the whole window read from SINK_WPTR
+  // once it wrapped.
+  task automatic read_axi_sink();
+    read_axi_registers();
+    wptr = axi_wptr - axi_wptr % SEGMENT_BYTES;
+    if (wrapped) load_axi_image(0, longint'(sink_size), "sink.bin");
+    else load_axi_image(0, longint'(wptr), "sink.bin");
+    check_sink_structure();
+  endtask
+
   // MODEL CHECKS
   // The decode must reach the last traced PC unless the sink stopped or a
   // reset cut the stream, and it must hold every traced PC when nothing was
   // dropped and the buffer did not wrap.
+  // A sink that stopped on an error holds a whole-frame prefix of every
+  // stream, which the model takes as it does a full sink.
+  bit sink_stopped;
+  bit skip_compare;
+
   function automatic void add_model_checks(bit decode, bit cut = 1'b0);
     string wptr_arg = wrapped ? $sformatf(" --wptr %0d", wptr) : "";
+    if (sink_stopped) wptr_arg = {wptr_arg, " --full"};
     check_all_decided(HARTS);
     for (int h = 0; h < HARTS; h++) begin
       int coverage = COVER_NONE;
@@ -505,8 +606,8 @@ module tb_top;
       if (!cut && !full) coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
       if (decode && commits_path[h] != "" && admits[h] != 0)
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
-                        cores[h].session_skip, coverage);
-      else add_hart_checks(h, cfg_json[h], wptr_arg);
+                        cores[h].session_skip, coverage, !skip_compare);
+      else add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, !skip_compare);
     end
   endfunction
 
@@ -947,6 +1048,267 @@ module tb_top;
     if (!wrapped && int'(wptr) != image_bytes) fail("WPTR does not match the image");
   endtask
 
+  // SYSTEM MEMORY TESTS
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  function automatic longint unsigned floor_segment(longint unsigned offset);
+    return offset - offset % longint'(SEGMENT_BYTES);
+  endfunction
+
+  function automatic void random_axi_gaps();
+    axi.aw_ready_percent = rng.between(50, 95);
+    axi.w_ready_percent = 80;
+    axi.min_latency = 1;
+    axi.max_latency = 200;
+    note($sformatf("AXI: AWREADY %0d%%, WREADY %0d%%, responses after %0d to %0d cycles",
+                   axi.aw_ready_percent, axi.w_ready_percent, axi.min_latency, axi.max_latency));
+  endfunction
+
+  task automatic start_axi_programs(logic [31:0] size);
+    sink_size = size;
+    random_axi_gaps();
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'hff, 1'b1);
+    hold_cores(1'b0);
+  endtask
+
+  task automatic test_axi_sink();
+    start_axi_programs(32'h0010_0000);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    add_model_checks(1'b1);
+  endtask
+
+  task automatic test_axi_wrap_decode();
+    longint unsigned wraps;
+
+    // Fewer groups a cycle keep the funnel ahead, so that little is dropped.
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(45, 60);
+    start_axi_programs(32'h0000_4000);
+
+    // Every hart stops with the first to finish, so that each one still has
+    // frames in the last buffer's worth.
+    while (!any_core_finished()) core_cycles(100);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    wraps = axi.ok_prefix * BURST_BYTES / longint'(sink_size);
+    note($sformatf("window wrapped %0d times", wraps));
+    if (wraps < 3) fail($sformatf("window wrapped %0d times, the test needs 3", wraps));
+    add_model_checks(1'b1);
+  endtask
+
+  task automatic wait_outstanding(int count, int limit, output bit reached);
+    int waited = 0;
+    reached = 1'b0;
+    while (waited < limit) begin
+      if (axi.outstanding == count && !axi.bvalid) begin
+        reached = 1'b1;
+        break;
+      end
+      @(posedge clk_fabric);
+      waited++;
+    end
+  endtask
+
+  // Disable with 16 bursts outstanding, then one SLVERR or DECERR among
+  // their responses.
+  task automatic test_axi_error_disable();
+    bit reached;
+    bit idle;
+    longint unsigned first_held;
+    longint unsigned failing;
+
+    start_axi_programs(32'h0010_0000);
+    core_cycles(rng.between(300, 1500));
+    axi.hold_responses = 1'b1;
+    wait_outstanding(16, 100000, reached);
+    if (!reached) begin
+      fail($sformatf("only %0d bursts outstanding while responses were held", axi.outstanding));
+      axi.hold_responses = 1'b0;
+    end
+    first_held = axi.responses;
+
+    apb.write(REG_CTRL, 32'h0);
+    hold_cores(1'b1);
+    if (axi.outstanding != 16)
+      fail($sformatf("%0d bursts outstanding at the disable, expected 16", axi.outstanding));
+    note($sformatf("EN cleared with bursts %0d to %0d outstanding", first_held, first_held + 15));
+    fabric_cycles(rng.between(20, 400));
+
+    failing = first_held + longint'(rng.between(1, 14));
+    axi.error_burst = longint'(failing);
+    axi.error_code = rng.chance(50) ? RESP_SLVERR : RESP_DECERR;
+    axi.hold_responses = 1'b0;
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
+
+    read_axi_registers();
+    if (!sink_error) fail("STATUS.ERR clear after an error response");
+    if (axi.ok_prefix != failing)
+      fail($sformatf("%0d OKAY responses before the error, expected %0d", axi.ok_prefix,
+                     failing));
+    if (error_address != SINK_BASE + axi.offset_of(failing))
+      fail($sformatf("ERR_ADDR 0x%h, burst %0d is at 0x%h", error_address, failing,
+                     SINK_BASE + axi.offset_of(failing)));
+    if (axi.aw_count < first_held + 16) fail("fewer bursts than were outstanding");
+
+    wrapped = 1'b0;
+    wptr = 32'(floor_segment(longint'(axi_wptr)));
+    load_axi_image(0, longint'(wptr), "sink.bin");
+    check_sink_structure();
+    sink_stopped = 1'b1;
+    add_model_checks(1'b1, 1'b1);
+  endtask
+
+  // An error in a window that has wrapped three times. The oldest whole
+  // segment is the first at or after SINK_IPTR, and the newest ends at
+  // SINK_WPTR. A reader that starts at SINK_WPTR must be caught.
+  task automatic test_axi_wrap_error();
+    longint unsigned size;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned bursts_per_wrap;
+    int fd;
+    int waited = 0;
+
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(45, 60);
+    start_axi_programs(32'h0000_4000);
+    size = longint'(sink_size);
+    bursts_per_wrap = size / longint'(BURST_BYTES);
+    axi.error_burst = longint'(3 * bursts_per_wrap) + longint'(rng.below(32'(bursts_per_wrap)));
+    axi.error_code = rng.chance(50) ? RESP_SLVERR : RESP_DECERR;
+    note($sformatf("AXI: burst %0d will fail", axi.error_burst));
+
+    while (!axi.error_seen && !any_core_finished() && waited < 400000) begin
+      core_cycles(100);
+      waited += 100;
+    end
+    if (!axi.error_seen) fail("a program ended before the failing burst");
+    core_cycles(2000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+
+    read_axi_registers();
+    if (!sink_error) fail("STATUS.ERR clear after an error response");
+    if (longint'(axi.ok_prefix) != axi.error_burst)
+      fail($sformatf("%0d OKAY responses before the error, expected %0d", axi.ok_prefix,
+                     axi.error_burst));
+
+    first = floor_segment(longint'(axi_iptr) + longint'(SEGMENT_BYTES) - 1) % size;
+    last = floor_segment(longint'(axi_wptr));
+    note($sformatf("decoding window offsets 0x%05h up to 0x%05h", first, last));
+    load_axi_image(first, (last + size - first) % size, "sink.bin");
+    wrapped = 1'b1;
+    wptr = 0;
+    check_sink_structure();
+    sink_stopped = 1'b1;
+
+    // The model's compare takes a stopped sink only when it never wrapped.
+    skip_compare = 1'b1;
+    add_model_checks(1'b1, 1'b1);
+
+    // The naive reading from SINK_WPTR
+    load_axi_image(0, size, "buffer.bin");
+    fd = $fopen({out_dir, "from_wptr.txt"}, "w");
+    for (int h = 0; h < HARTS; h++)
+      if (admits[h] != 0)
+        $fwrite(fd, "model/sbt_model.py decode --elf %s --trace %sbuffer.bin --check %shart%0d.window --hart %0d --wptr %0d --full\n",
+                elf_path[h], out_dir, out_dir, h, h, last);
+    $fclose(fd);
+    add_check("from_wptr", {"dv/tb/common/expect_mismatch.py ", out_dir, "from_wptr.txt"});
+  endtask
+
+  // Every hart at 8 instructions a cycle, one BMAP=1 map packet a group, so
+  // about one byte a core cycle each, with responses at 200 fabric cycles.
+  task automatic test_bandwidth_axi(int cycles);
+    record_queue_t group;
+    longint unsigned start_cycle;
+    longint unsigned start_fabric;
+    longint unsigned start_beats;
+    longint unsigned start_valid;
+    real core_ns;
+    real fabric_cycles_run;
+    real utilization;
+    real valid_share;
+    real gigabytes;
+    logic [31:0] count;
+    string streams = "";
+    string records = "";
+
+    for (int h = 0; h < HARTS; h++) begin
+      for (int g = 0; g < cycles; g++) begin
+        group.delete();
+        group.push_back(synth[h].block(KIND_NONE, 4));
+        group.push_back(synth[h].block(KIND_BRANCH, 4, rng.chance(50)));
+        cores[h].push_group(group);
+      end
+    end
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    axi.aw_ready_percent = 80;
+    axi.w_ready_percent = 80;
+    axi.min_latency = 200;
+    axi.max_latency = 200;
+    configure();
+    start_session(1'b1, 8'hff, 1'b1);
+
+    @(negedge clk_core);
+    start_cycle = core_cycle;
+    start_fabric = axi.cycle;
+    start_beats = axi.w_transfers;
+    start_valid = axi.w_valid_cycles;
+    hold_cores(1'b0);
+    wait_cores_finished(cycles + 100000);
+
+    core_ns = real'(core_cycle - start_cycle) * 2.0 * real'(core_half_ps) / 1000.0;
+    fabric_cycles_run = real'(axi.cycle - start_fabric);
+    utilization = real'(axi.w_transfers - start_beats) / fabric_cycles_run;
+    valid_share = real'(axi.w_valid_cycles - start_valid) / fabric_cycles_run;
+    gigabytes = real'(axi.w_transfers - start_beats) * 16.0 / core_ns;
+    note($sformatf("bandwidth: %0d core cycles driven, %0.0f fabric cycles", core_cycle - start_cycle,
+                   fabric_cycles_run));
+    note($sformatf("bandwidth: W beats in %0.3f of fabric cycles, WVALID in %0.3f, %0.3f GB/s written",
+                   utilization, valid_share, gigabytes));
+    note($sformatf("bandwidth: %0d outstanding at most", axi.outstanding_high));
+
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    for (int h = 0; h < HARTS; h++) begin
+      apb.read(REG_OVF_COUNT + 17'(4 * h), count);
+      if (count != 0 || drops[h] != 0 || ovf_marks[h] != 0)
+        fail($sformatf("hart %0d: OVF_COUNT %0d, %0d groups dropped, %0d overflow markers", h,
+                       count, drops[h], ovf_marks[h]));
+    end
+    add_model_checks(1'b0);
+
+    for (int h = 0; h < HARTS; h++) begin
+      string records_file = $sformatf("%shart%0d.%0d.rec", out_dir, h, session);
+      string decisions_file = $sformatf("%shart%0d.%0d.dec", out_dir, h, session);
+      string stream_file = $sformatf("%shart%0d.pkt", out_dir, h);
+      add_check($sformatf("encode%0d", h), $sformatf(
+                "model/sbt_model.py encode --records %s --decisions %s --cfg %s -o %s",
+                records_file, decisions_file, cfg_json[h], stream_file));
+      records = {records, " ", records_file};
+      streams = {streams, " ", stream_file};
+    end
+    add_check("rate", $sformatf(
+              "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 0.95 --records%s --streams%s",
+              1.0e6 / (2.0 * real'(core_half_ps)), records, streams));
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -1014,6 +1376,11 @@ module tb_top;
         if (!wrapped) fail("buffer did not wrap");
       end
       "flush_sequence": test_flush_sequence();
+      "axi_sink": test_axi_sink();
+      "axi_wrap_decode": test_axi_wrap_decode();
+      "axi_error_disable": test_axi_error_disable();
+      "axi_wrap_error": test_axi_wrap_error();
+      "bandwidth_axi": test_bandwidth_axi(24000);
       default: fail($sformatf("unknown test %s", test));
     endcase
 
