@@ -84,8 +84,13 @@ module sbt_axi_sva (
   ));
   w_held :
   assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
+  // Registered outputs hold their random start values until the first edge
+  // inside the reset, so the check starts one edge later.
+  bit reset_seen = 1'b0;
+  always @(posedge clk_fabric) reset_seen <= !rst_fabric_n;
   reset_quiet :
-  assert property (disable iff (1'b0) !rst_fabric_n |-> !awvalid && !wvalid && !bready && !seg_ready);
+  assert property (disable iff (1'b0) !rst_fabric_n && reset_seen |->
+      !awvalid && !wvalid && !bready && !seg_ready);
 
   // Fixed burst shape
   aw_shape :

@@ -1,6 +1,6 @@
 module tb_funnel;
 
-  localparam int NUM_HARTS = 8;
+  parameter int NUM_HARTS = 8;
   localparam int FRAME_W = 128;
   localparam int WEIGHT_W = 4;
   localparam int DATA_FRAMES = 31;
@@ -233,7 +233,7 @@ module tb_funnel;
   // PHASES
   task automatic start_session(int unsigned weight_seed);
     @(posedge clk_fabric);
-    fun_weights <= weight_seed == 0 ? '0 : {$urandom};
+    fun_weights <= weight_seed == 0 ? '0 : (WEIGHT_W * NUM_HARTS)'({$urandom, $urandom});
     fun_start   <= 1'b1;
     @(posedge clk_fabric);
     fun_start <= 1'b0;
