@@ -26,6 +26,8 @@ MEASURED := interp_switch interp_table sort_quick sort_merge recur_fib recur_tre
 
 enc_replay_PROGS := interp_switch
 enc_replay_SET := max_records=4000
+enc_recursion_PROGS := recur_deep
+enc_recursion_SET := ras=32 jtc=16
 enc_largest_group_SET := va=64 bmap=1 jtc=0 ras=0
 enc_stall_limit_SET := stall_en=1 stall_limit=200
 enc_overflow_open_map_SET := bmap=32 jtc=8 ovf_space=32

@@ -77,7 +77,7 @@ module sbt_tb_axi_slave (
   longint unsigned errors_sent;
   longint unsigned violations;
 
-  // Statistics for the bandwidth test
+  // W channel use
   longint unsigned w_transfers;
   longint unsigned w_valid_cycles;
 

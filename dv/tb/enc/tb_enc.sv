@@ -422,7 +422,7 @@ module tb_enc;
     core.hold = 1'b0;
 
     case (test)
-      "enc_replay": test_replay();
+      "enc_replay", "enc_recursion": test_replay();
       "enc_largest_group": test_largest_group();
       "enc_stall_limit": test_stall_limit();
       "enc_overflow_open_map": test_overflow_open_map();
