@@ -319,8 +319,11 @@ collects every response, records the address of the first failing burst
 in ERR_ADDR, sets ERR and stops. A decoder of a wrapped buffer after an
 error starts at the first segment at or after SINK_IPTR and ends at
 SINK_WPTR. A disable with bursts outstanding completes them before FLUSH
-reads 0. The AXI writer is not part of this build, so its outputs stay
-idle and SINK_AXI sessions write nothing.
+reads 0. WRAPPED is set when SINK_IPTR returns to 0. With WRAP clear,
+SINK_WPTR and SINK_IPTR read SINK_SIZE once FULL is set. ERR_ADDR is
+cleared at a session start. WVALID of a burst may rise before AWREADY, and
+BREADY is low for one cycle after each response. After ERR or FULL,
+segments are accepted and dropped.
 
 Resets
 ------

@@ -64,8 +64,8 @@ def _full_and_wrapped(args):
 
 
 def command_decode(args):
-    if _full_and_wrapped(args):
-        return EXIT_USAGE
+    # A wrapped system-memory image that stopped on an error response is both
+    # wrapped and cut, so decode takes the two options together.
     image = elf.Image(args.elf)
     with open(args.trace, "rb") as handle:
         trace = handle.read()

@@ -171,8 +171,12 @@ module sbt_apb_sva (
   ));
 
   // Slave rules
+  // PREADY is registered and holds its random start value until the first
+  // edge inside the reset, so the check starts one edge later.
+  bit apb_reset_seen = 1'b0;
+  always @(posedge clk_fabric) apb_reset_seen <= !rst_fabric_n;
   a_no_ready_in_reset :
-  assert property (@(posedge clk_fabric) !rst_fabric_n |-> !pready);
+  assert property (@(posedge clk_fabric) !rst_fabric_n && apb_reset_seen |-> !pready);
 
   a_ready_in_transfer :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) pready |-> psel);

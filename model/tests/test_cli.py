@@ -163,9 +163,9 @@ def test_full_sink_options(synthetic, cfg, tmp_path):
     assert checked.returncode == 0 and b"end of image" in checked.stdout, checked.stdout
     assert run(*decode_arguments).returncode == 1
 
-    for arguments in (compare_arguments, decode_arguments):
-        refused = run(*arguments, "--full", "--wptr", 0)
-        assert refused.returncode == 2 and b"exclude each other" in refused.stderr
+    refused = run(*compare_arguments, "--full", "--wptr", 0)
+    assert refused.returncode == 2 and b"exclude each other" in refused.stderr
+    assert run(*decode_arguments, "--full", "--wptr", 0).returncode != 2
 
 
 def test_wrapped_hart_without_entry_point(synthetic, cfg, tmp_path):
