@@ -68,7 +68,7 @@ First review
      - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
-     - not yet covered (the cache is not built, see known issues)
+     - make synth-encoder (one encoder after synthesis, setup slack +70.4 ps at the slow corner before placement)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -106,7 +106,7 @@ Second review
      - After an error in a wrapped system-memory buffer, reading from WPTR gave the newest trace first and joined it to older trace without a gap.
      - high
      - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it.
-     - not yet covered (the AXI writer is not built)
+     - axi_wrap_error
    * - S4
      - A stop or start requested by a comparator in a dropped group was lost.
      - medium
@@ -121,4 +121,4 @@ Second review
      - The event queue left three free credits at full rate, so stall mode stalled with an empty FIFO and a long group dropped groups.
      - medium
      - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises at three free credits.
-     - largest_group, stall_limit
+     - largest_group, stall_limit, bandwidth_axi

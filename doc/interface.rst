@@ -155,7 +155,7 @@ OVF_SPACE         0x018   RW      WORDS (7:0), reset 32
 FUNNEL_WEIGHT     0x01C   RW      4 bits per hart, reset 0
 SINK_BASE_LO/HI   0x020   RW      sink base address, reset 0
 SINK_SIZE_LO/HI   0x028   RW      sink size in bytes, reset 0x1000
-SINK_WPTR_LO/HI   0x030   RO      offset after the last whole segment
+SINK_WPTR_LO/HI   0x030   RO      write offset, as each sink defines it
 SINK_IPTR_LO/HI   0x038   RO      offset after the last issued burst
 ERR_ADDR_LO/HI    0x040   RO      address of the first failing burst
 HART_CFG[h]       0x100   RW      VA (6:0), BMAP (12:7), JTC (17:13),

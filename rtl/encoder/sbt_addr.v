@@ -44,28 +44,7 @@ module sbt_addr (
   output wire [SBT_BE_LANES*SBT_BE_ALEN_W-1:0] lane_length_s4;
   output wire [SBT_BE_LANES-1:0] lane_form_s4;
 
-  // VA sign extension
-  function [SBT_ADDR_W-1:0] sign_extend_va;
-    input [SBT_ADDR_W-1:0] value;
-    input [1:0] va_code;
-    begin
-      case (va_code)
-        SBT_VA_39:
-        sign_extend_va = {
-          {(SBT_ADDR_W - SBT_BE_VA39) {value[SBT_BE_VA39-1]}}, value[SBT_BE_VA39-1:0]
-        };
-        SBT_VA_48:
-        sign_extend_va = {
-          {(SBT_ADDR_W - SBT_BE_VA48) {value[SBT_BE_VA48-1]}}, value[SBT_BE_VA48-1:0]
-        };
-        SBT_VA_57:
-        sign_extend_va = {
-          {(SBT_ADDR_W - SBT_BE_VA57) {value[SBT_BE_VA57-1]}}, value[SBT_BE_VA57-1:0]
-        };
-        default: sign_extend_va = value;
-      endcase
-    end
-  endfunction
+  `include "sbt_canonical.vh"
 
   // Whole-byte trim, after Posit Decoder analysis, sections 2(2) and 2(3).
   // The value is inverted on its sign, the sign position is shifted out,
@@ -193,8 +172,8 @@ module sbt_addr (
           sbt_addr_target_hi_s3 <= sbt_addr_target_s2[SBT_ADDR_W-1:SBT_BE_HALF_W];
           sbt_addr_ref_hi_s3 <= sbt_addr_ref_s2[SBT_ADDR_W-1:SBT_BE_HALF_W];
           sbt_addr_xor_s3 <= sbt_addr_target_s2 ^ sbt_addr_ref_s2;
-          sbt_addr_delta_s4 <= sign_extend_va({sbt_addr_high_s3, sbt_addr_low_s3}, cfg_va_code);
-          sbt_addr_xor_s4 <= sign_extend_va(sbt_addr_xor_s3, cfg_va_code);
+          sbt_addr_delta_s4 <= sbt_canonical({sbt_addr_high_s3, sbt_addr_low_s3}, cfg_va_code);
+          sbt_addr_xor_s4 <= sbt_canonical(sbt_addr_xor_s3, cfg_va_code);
         end
       end
 

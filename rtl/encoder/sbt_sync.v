@@ -105,28 +105,7 @@ module sbt_sync (
   output wire sbt_syn_jcount_zero;
   output reg [SBT_OVF_CNT_W-1:0] ovf_count_gray;
 
-  // Sign-extends the low VA bits so every address in an entry is canonical.
-  function [SBT_ADDR_W-1:0] canonical;
-    input [SBT_ADDR_W-1:0] addr;
-    input [1:0] va;
-    begin
-      case (va)
-        SBT_VA_39:
-        canonical = {
-          {(SBT_ADDR_W - SBT_VA_BITS_39) {addr[SBT_VA_BITS_39-1]}}, addr[SBT_VA_BITS_39-1:0]
-        };
-        SBT_VA_48:
-        canonical = {
-          {(SBT_ADDR_W - SBT_VA_BITS_48) {addr[SBT_VA_BITS_48-1]}}, addr[SBT_VA_BITS_48-1:0]
-        };
-        SBT_VA_57:
-        canonical = {
-          {(SBT_ADDR_W - SBT_VA_BITS_57) {addr[SBT_VA_BITS_57-1]}}, addr[SBT_VA_BITS_57-1:0]
-        };
-        default: canonical = addr;
-      endcase
-    end
-  endfunction
+  `include "sbt_canonical.vh"
 
 
   // STAGE 2 REGISTERS
@@ -336,11 +315,11 @@ module sbt_sync (
     integer lane;
     for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
       sbt_syn_start_c_s2[lane*SBT_ADDR_W+:SBT_ADDR_W] =
-          canonical(sbt_syn_start_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
+          sbt_canonical(sbt_syn_start_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
       sbt_syn_target_c_s2[lane*SBT_ADDR_W+:SBT_ADDR_W] =
-          canonical(sbt_syn_target_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
+          sbt_canonical(sbt_syn_target_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
       sbt_syn_fall_c_s2[lane*SBT_ADDR_W+:SBT_ADDR_W] =
-          canonical(sbt_ing_fall_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
+          sbt_canonical(sbt_ing_fall_s2[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
     end
   end
 

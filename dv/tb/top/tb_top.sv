@@ -591,14 +591,14 @@ module tb_top;
   // The decode must reach the last traced PC unless the sink stopped or a
   // reset cut the stream, and it must hold every traced PC when nothing was
   // dropped and the buffer did not wrap.
-  // A sink that stopped on an error holds a whole-frame prefix of every
-  // stream, which the model takes as it does a full sink.
+  // A sink that stopped on an error, and a stream cut by a core reset, hold
+  // a whole-frame prefix, which the model takes as it does a full sink.
   bit sink_stopped;
   bit skip_compare;
 
   function automatic void add_model_checks(bit decode, bit cut = 1'b0);
     string wptr_arg = wrapped ? $sformatf(" --wptr %0d", wptr) : "";
-    if (sink_stopped) wptr_arg = {wptr_arg, " --full"};
+    if (sink_stopped || full || cut) wptr_arg = {wptr_arg, " --full"};
     check_all_decided(HARTS);
     for (int h = 0; h < HARTS; h++) begin
       int coverage = COVER_NONE;
