@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was read against the requirements by reviewers who had no part
-in it. Each finding below came with a concrete failing case, and the plan
-was changed before the RTL was written. The last column names the test or
+The plan was checked against the requirements by working concrete cases
+through it. Each finding below came with a failing case, and the plan was
+changed before the RTL was written. The last column names the test or
 run that covers the case. Where it says "not yet covered", the case is
 also in the known-issues list of the README.
 
