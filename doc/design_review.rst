@@ -78,7 +78,7 @@ First review
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth, make pnr (not run in CI)
+     - make synth-encoder (cell count). make synth and make pnr have not completed, see the known issues.
 
 Second review
 -------------
