@@ -66,6 +66,8 @@ trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)
 axi_sink_PROGS := $(MEASURED)
 axi_sink_SET := $(all_programs_SET)
+axi_stop_on_full_PROGS := $(MEASURED)
+axi_stop_on_full_SET := $(stop_on_full_SET)
 axi_wrap_decode_PROGS := $(wrap_decode_PROGS)
 axi_wrap_decode_SET := $(wrap_decode_SET) max_records=1000000
 axi_error_disable_PROGS := $(MEASURED)

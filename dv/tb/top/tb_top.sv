@@ -510,7 +510,10 @@ module tb_top;
   bit sink_error;
 
   // Pointers, error state and WRAPPED against the bursts and responses that
-  // the memory model saw.
+  // the memory model saw. A stop-on-full session never wraps, and both
+  // pointers read SINK_SIZE once it is full.
+  bit axi_stop_mode;
+
   task automatic read_axi_registers();
     logic [31:0] status;
     logic [31:0] high;
@@ -518,6 +521,14 @@ module tb_top;
     longint unsigned expected_wptr = axi.offset_of(axi.ok_prefix);
     longint unsigned expected_iptr = axi.offset_of(axi.aw_count);
     bit expected_wrapped = axi.ok_prefix * BURST_BYTES >= longint'(sink_size);
+    bit expected_full = 1'b0;
+
+    if (axi_stop_mode) begin
+      expected_full = axi.aw_count * BURST_BYTES >= longint'(sink_size);
+      if (axi.ok_prefix * BURST_BYTES >= longint'(sink_size)) expected_wptr = longint'(sink_size);
+      if (expected_full) expected_iptr = longint'(sink_size);
+      expected_wrapped = 1'b0;
+    end
 
     apb.read(REG_SINK_WPTR_LO, axi_wptr);
     apb.read(REG_SINK_WPTR_HI, high);
@@ -552,7 +563,9 @@ module tb_top;
     if (wrapped != expected_wrapped)
       fail($sformatf("STATUS.WRAPPED %0d after %0d OKAY bursts in a window of 0x%h", wrapped,
                      axi.ok_prefix, sink_size));
-    if (full) fail("STATUS.FULL set in a circular session");
+    if (full != expected_full)
+      fail($sformatf("STATUS.FULL %0d after %0d bursts in a window of 0x%h", full, axi.aw_count,
+                     sink_size));
     axi.check_quiet();
   endtask
 
@@ -1065,13 +1078,13 @@ module tb_top;
                    axi.aw_ready_percent, axi.w_ready_percent, axi.min_latency, axi.max_latency));
   endfunction
 
-  task automatic start_axi_programs(logic [31:0] size);
+  task automatic start_axi_programs(logic [31:0] size, bit wrap = 1'b1);
     sink_size = size;
     random_axi_gaps();
     load_programs(max_records);
     hold_cores(1'b1);
     configure();
-    start_session(1'b1, 8'hff, 1'b1);
+    start_session(wrap, 8'hff, 1'b1);
     hold_cores(1'b0);
   endtask
 
@@ -1084,6 +1097,27 @@ module tb_top;
     read_axi_sink();
     if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
     if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    add_model_checks(1'b1);
+  endtask
+
+  // The system-memory sink fills in stop-on-full mode: FULL is set, both
+  // pointers read SINK_SIZE, and every hart keeps a whole-frame prefix.
+  task automatic test_axi_stop_on_full();
+    bit filled;
+    axi_stop_mode = 1'b1;
+    start_axi_programs(32'h0000_4000, 1'b0);
+    apb.poll(REG_STATUS, STATUS_FULL, STATUS_FULL, 20000, filled);
+    if (!filled) fail("FULL not set while the programs ran");
+    core_cycles(2000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (!full) fail("FULL not set after the flush");
+    if (wrapped || sink_error) fail("WRAPPED or ERR set in a stop-on-full session");
+    if (axi_wptr != sink_size || axi_iptr != sink_size)
+      fail($sformatf("WPTR 0x%05h and IPTR 0x%05h after filling, expected SINK_SIZE 0x%05h",
+                     axi_wptr, axi_iptr, sink_size));
     add_model_checks(1'b1);
   endtask
 
@@ -1377,6 +1411,7 @@ module tb_top;
       end
       "flush_sequence": test_flush_sequence();
       "axi_sink": test_axi_sink();
+      "axi_stop_on_full": test_axi_stop_on_full();
       "axi_wrap_decode": test_axi_wrap_decode();
       "axi_error_disable": test_axi_error_disable();
       "axi_wrap_error": test_axi_wrap_error();
