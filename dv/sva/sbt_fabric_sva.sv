@@ -139,6 +139,29 @@ module sbt_funnel_sva #(
   a_idle_empty :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) fun_idle |-> !seg_valid);
 
+  // SESSION START
+  // The funnel proof assumes that a session starts only after an idle cycle
+  // with no frame offered, which the register file must keep to.
+  logic prev_idle;
+  logic prev_offer;
+
+  always_ff @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      prev_idle  <= 1'b1;
+      prev_offer <= 1'b0;
+    end else begin
+      prev_idle  <= fun_idle;
+      prev_offer <= frame_valid != '0;
+    end
+  end
+
+  a_start_after_idle :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      fun_start |-> prev_idle && !prev_offer);
+
+  a_start_empty :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) fun_start |=> !seg_valid);
+
 endmodule
 
 // APB SLAVE

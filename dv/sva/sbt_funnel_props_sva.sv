@@ -91,17 +91,25 @@ module sbt_funnel_props_sva #(
 
   // PREVIOUS CYCLE
   logic prev_idle;
+  logic prev_offer;
 
   always_ff @(posedge clk_fabric or negedge rst_fabric_n) begin
-    if (!rst_fabric_n) prev_idle <= 1'b1;
-    else prev_idle <= fun_idle;
+    if (!rst_fabric_n) begin
+      prev_idle  <= 1'b1;
+      prev_offer <= 1'b0;
+    end else begin
+      prev_idle  <= fun_idle;
+      prev_offer <= frame_valid != '0;
+    end
   end
 
   // ENVIRONMENT
-  // A session starts only when the funnel is idle, and the weights change
-  // only after an idle cycle.
+  // A session starts in the cycle after one in which the funnel was idle and
+  // no hart offered a frame, as the register file starts it. The discard is
+  // free to change in the start cycle. The weights change only after an idle
+  // cycle.
   m_start_idle :
-  assume property (fun_start |-> fun_idle);
+  assume property (fun_start |-> prev_idle && !prev_offer);
 
   m_weights_idle :
   assume property (!prev_idle |-> fun_weights == $past(fun_weights));
@@ -161,6 +169,12 @@ module sbt_funnel_props_sva #(
 
   a_discard_idle :
   assert property (load && fun_discard |=> !fun_discard || fun_idle);
+
+  // SESSION START
+  // A start loads nothing, whatever the discard does in its cycle, so the
+  // first frame of a session is never the index frame of an earlier one.
+  a_start_empty :
+  assert property (fun_start |=> !seg_valid);
 
   // PER HART
   // Each hart tracks its next two taken frames, captured by value, and

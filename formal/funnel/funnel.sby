@@ -4,6 +4,7 @@ layout
 progress
 flush
 discard
+start
 cover
 
 [options]
@@ -17,6 +18,8 @@ flush: mode prove
 flush: depth 3
 discard: mode prove
 discard: depth 3
+start: mode prove
+start: depth 3
 cover: mode cover
 cover: depth 40
 timeout 600
@@ -30,6 +33,7 @@ layout: read_slang -D FUNNEL_LAYOUT sbt_funnel.v sbt_funnel_formal.sv --top sbt_
 progress: read_slang -D FUNNEL_PROGRESS sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 flush: read_slang -D FUNNEL_FLUSH sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 discard: read_slang -D FUNNEL_DISCARD sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
+start: read_slang -D FUNNEL_START sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 cover: read_slang -D FUNNEL_COVER -G WEIGHT_MAX=1 sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 prep -top sbt_funnel_formal
 

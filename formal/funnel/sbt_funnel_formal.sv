@@ -28,11 +28,11 @@ module sbt_funnel_formal #(
   localparam [FRAME_W-1:0] PAD_FRAME = {FRAME_W{1'b0}};
   localparam [7:0] FLUSH_BOUND = 8'd32;
 
-  wire                   fun_idle;
-  wire [  NUM_HARTS-1:0] frame_ready;
-  wire                   seg_valid;
-  wire [    FRAME_W-1:0] seg_data;
-  wire                   seg_last;
+  wire                 fun_idle;
+  wire [NUM_HARTS-1:0] frame_ready;
+  wire                 seg_valid;
+  wire [  FRAME_W-1:0] seg_data;
+  wire                 seg_last;
 
   sbt_funnel #(
       .NUM_HARTS(NUM_HARTS)
@@ -85,6 +85,8 @@ module sbt_funnel_formal #(
   reg prev_load;
   reg prev_take;
   reg prev_idle;
+  reg prev_offer;
+  reg prev_start;
   reg prev_discard;
   reg prev_flush;
   reg prev_hold;
@@ -160,6 +162,8 @@ module sbt_funnel_formal #(
       prev_load       <= 1'b0;
       prev_take       <= 1'b0;
       prev_idle       <= 1'b1;
+      prev_offer      <= 1'b0;
+      prev_start      <= 1'b0;
       prev_discard    <= 1'b0;
       prev_flush      <= 1'b0;
       prev_hold       <= 1'b0;
@@ -217,6 +221,8 @@ module sbt_funnel_formal #(
       prev_load     <= load;
       prev_take     <= |take & ~fun_discard;
       prev_idle     <= fun_idle;
+      prev_offer    <= |frame_valid;
+      prev_start    <= fun_start;
       prev_discard  <= fun_discard;
       prev_flush    <= fun_flush;
       prev_hold     <= seg_valid & ~seg_ready;
@@ -273,8 +279,9 @@ module sbt_funnel_formal #(
 
   // ENVIRONMENT
   // The tracked frames and the filler check slot are chosen once. Weights
-  // change only after an idle cycle, and a session starts only when the
-  // funnel is idle.
+  // change only after an idle cycle. A session starts in the cycle after one
+  // in which the funnel was idle and no hart offered a frame, as the register
+  // file starts it, and the discard is free in the start cycle.
   always @(*) begin
     if (step_zero) assume (!rst_fabric_n);
     if (!step_zero) begin
@@ -289,7 +296,7 @@ module sbt_funnel_formal #(
     assume (first_symbol != second_symbol);
     assume (first_symbol != PAD_FRAME && second_symbol != PAD_FRAME);
     assume (check_slot <= DATA_POS_LAST);
-    if (fun_start) assume (fun_idle);
+    if (fun_start) assume (prev_idle && !prev_offer);
   end
 
   // The funnel never looks at frame data, so each tracked frame can be given
@@ -305,10 +312,16 @@ module sbt_funnel_formal #(
         assume (fun_weights[4*hart+:4] <= WEIGHT_MAX);
         if (frame_valid[hart]) begin
           assume (data != PAD_FRAME);
-          if (is_track && hart_count == first_index) assume (data == first_symbol);
-          else assume (data != first_symbol);
-          if (is_track && hart_count == second_index) assume (data == second_symbol);
-          else assume (data != second_symbol);
+          if (is_track && hart_count == first_index) begin
+            assume (data == first_symbol);
+          end else begin
+            assume (data != first_symbol);
+          end
+          if (is_track && hart_count == second_index) begin
+            assume (data == second_symbol);
+          end else begin
+            assume (data != second_symbol);
+          end
         end
       end
     end
@@ -353,8 +366,7 @@ module sbt_funnel_formal #(
       if (deliver_index) assert (seg_data[127:124] == out_seq);
       if (deliver_index && first_code_due) assert (seg_data[4*first_pos+:4] == first_code);
       if (deliver_index && second_code_due) assert (seg_data[4*second_pos+:4] == second_code);
-      if (deliver_index && slot_seen && slot_pad)
-        assert (seg_data[4*check_slot+:4] == FILLER_CODE);
+      if (deliver_index && slot_seen && slot_pad) assert (seg_data[4*check_slot+:4] == FILLER_CODE);
       if (prev_load && seg_valid && !seg_last && seg_data == PAD_FRAME)
         assert (prev_flush && !prev_discard);
     end
@@ -391,6 +403,13 @@ module sbt_funnel_formal #(
   end
 `endif
 
+  // SESSION START
+  // A start loads nothing, so the index of a discarded segment never leads
+  // the new session.
+`ifdef FUNNEL_START
+  assert property (@(posedge clk_fabric) !(rst_fabric_n && prev_start && seg_valid));
+`endif
+
   // REACHABILITY
 `ifdef FUNNEL_COVER
   always @(*) begin
@@ -402,6 +421,7 @@ module sbt_funnel_formal #(
       cover (deliver_index && slot_seen && slot_pad && first_code_due);
       cover (first_dropped && second_seen);
       cover (fun_discard && |take && prev_load && prev_discard);
+      cover (fun_start && prev_discard && !fun_discard && slot == INDEX_POS);
     end
   end
 `endif
@@ -416,6 +436,7 @@ module sbt_funnel_formal #(
       if (second_code_due) assert (second_seen);
       assert (slot == held_frames);
       if (seg_last) assert (seg_valid);
+      if (prev_idle && !prev_offer) assert (!seg_valid);
       if (seg_valid) assert (seg_last == (out_slot == INDEX_POS));
       assert (seq == out_seq + {3'd0, seg_valid && seg_last});
       if (first_code_due) assert (first_pos < held_frames || seg_last);

@@ -55,6 +55,7 @@ module sbt_funnel (
   wire [SBT_FAB_WEIGHT_W*SBT_FAB_MAX_HARTS-1:0] sbt_fun_weights_all;
   wire sbt_fun_load;
   wire sbt_fun_index_due;
+  wire sbt_fun_index_load;
   wire sbt_fun_take;
   wire [SBT_FAB_WEIGHT_W-1:0] sbt_fun_turn_weight;
   wire sbt_fun_stay;
@@ -93,6 +94,11 @@ module sbt_funnel (
   assign sbt_fun_load = ~seg_valid | seg_ready;
   assign sbt_fun_index_due = (sbt_fun_slot == INDEX_SLOT);
   assign sbt_fun_take = sbt_fun_load & ~sbt_fun_index_due & ~fun_discard & ~fun_start;
+
+  // A discard can end in the cycle of a session start with the slot still at
+  // the index of the discarded segment. The start loads nothing, so that
+  // index never leads the new session.
+  assign sbt_fun_index_load = sbt_fun_load & sbt_fun_index_due & ~fun_discard & ~fun_start;
 
   // TURN
   assign sbt_fun_turn_weight = sbt_fun_weights_all[sbt_fun_turn*SBT_FAB_WEIGHT_W+:SBT_FAB_WEIGHT_W];
@@ -178,7 +184,7 @@ module sbt_funnel (
     end else if (fun_start) begin
       sbt_fun_slot <= {SBT_FAB_SLOT_W{1'b0}};
       sbt_fun_seq  <= {SBT_FAB_SEQ_W{1'b0}};
-    end else if (sbt_fun_load && sbt_fun_index_due && !fun_discard) begin
+    end else if (sbt_fun_index_load) begin
       sbt_fun_slot <= {SBT_FAB_SLOT_W{1'b0}};
       sbt_fun_seq  <= sbt_fun_seq + 1'b1;
     end else if (sbt_fun_grant || sbt_fun_filler) begin
@@ -205,8 +211,8 @@ module sbt_funnel (
       seg_valid <= 1'b0;
       seg_last  <= 1'b0;
     end else if (sbt_fun_load) begin
-      seg_valid <= sbt_fun_grant | sbt_fun_filler | (sbt_fun_index_due & ~fun_discard);
-      seg_last  <= sbt_fun_index_due & ~fun_discard;
+      seg_valid <= sbt_fun_grant | sbt_fun_filler | sbt_fun_index_load;
+      seg_last  <= sbt_fun_index_load;
     end
   end
 

@@ -231,10 +231,11 @@ module tb_funnel;
   endtask
 
   // PHASES
-  task automatic start_session(int unsigned weight_seed);
+  task automatic start_session(int unsigned weight_seed, bit end_discard = 1'b0);
     @(posedge clk_fabric);
     fun_weights <= weight_seed == 0 ? '0 : (WEIGHT_W * NUM_HARTS)'({$urandom, $urandom});
     fun_start   <= 1'b1;
+    if (end_discard) fun_discard <= 1'b0;
     @(posedge clk_fabric);
     fun_start <= 1'b0;
     reset_reference();
@@ -288,6 +289,23 @@ module tb_funnel;
       fail($sformatf("%0d frames in %0d saturated cycles", frames_out - frames_before, cycles));
     end
     for (int hart = 0; hart < NUM_HARTS; hart++) frames_left[hart] = 0;
+  endtask
+
+  // Saturated traffic until the reference slot says the index frame is due
+  // next. The sample is taken just after the edge, once the checkers have
+  // moved the reference.
+  task automatic run_to_index_slot();
+    for (int hart = 0; hart < NUM_HARTS; hart++) begin
+      offer_percent[hart] = 100;
+      frames_left[hart]   = 1 << 30;
+    end
+    ready_percent = 100;
+    sources_on = 1'b1;
+    repeat (8) @(posedge clk_fabric);
+    do begin
+      @(posedge clk_fabric);
+      #1;
+    end while (ref_slot != DATA_FRAMES);
   endtask
 
   task automatic resync_counts();
@@ -354,6 +372,26 @@ module tb_funnel;
     // discard stays up through the start cycle, as the top level holds it.
     start_session(1);
     fun_discard <= 1'b0;
+    set_traffic(0, $urandom_range(40, 200));
+    ready_percent = 75;
+    sources_on = 1'b1;
+    repeat (1500) @(posedge clk_fabric);
+    drain_and_flush();
+
+    // Discard from the index slot on, and a start in the cycle the discard
+    // falls. The new session must open with a data frame, not the index of
+    // the discarded segment.
+    start_session(1);
+    run_to_index_slot();
+    fun_discard <= 1'b1;
+    repeat ($urandom_range(20, 80)) @(posedge clk_fabric);
+    for (int hart = 0; hart < NUM_HARTS; hart++) frames_left[hart] = 0;
+    sources_on = 1'b0;
+    while (frame_valid != '0) @(posedge clk_fabric);
+    repeat (2) @(posedge clk_fabric);
+    if (!fun_idle) fail("discarding funnel not idle at the index slot");
+    resync_counts();
+    start_session(1, 1'b1);
     set_traffic(0, $urandom_range(40, 200));
     ready_percent = 75;
     sources_on = 1'b1;

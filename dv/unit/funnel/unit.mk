@@ -1,4 +1,4 @@
-UNIT_FUNNEL_DIR := build/unit/funnel
+UNIT_FUNNEL_DIR := $(BUILD_DIR)/unit/funnel
 UNIT_FUNNEL_SEEDS ?= 1 2 3 4 5
 UNIT_FUNNEL_ODD_SEEDS ?= 1 2
 UNIT_FUNNEL_SRC := rtl/fabric/sbt_funnel.v dv/sva/sbt_fabric_sva.sv dv/sva/sbt_funnel_props_sva.sv \
