@@ -22,6 +22,11 @@ module sbt_ras (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANE_ADDR_W = SBT_LANES * SBT_ADDR_W;
+  localparam BANKS = 4;
+  localparam BANK_SEL_W = 2;
+  localparam BANK_ROW_W = SBT_RAS_PTR_W - BANK_SEL_W;
+  localparam HALF_ROWS = SBT_RAS_ENTRIES / 2;
+  localparam HALF_ROW_W = SBT_RAS_PTR_W - 1;
 
   input wire clk_core;
   input wire rst_core_n;
@@ -36,7 +41,6 @@ module sbt_ras (
   output reg [SBT_LANES-1:0] sbt_ras_full_s5;
   output reg [SBT_LANES-1:0] sbt_ras_hit_s5;
 
-  reg [SBT_ADDR_W-1:0] sbt_ras_mem[0:SBT_RAS_ENTRIES-1];
   reg [SBT_RAS_PTR_W-1:0] sbt_ras_ptr_q;
   reg [SBT_RAS_CNT_W-1:0] sbt_ras_count_q;
 
@@ -46,6 +50,15 @@ module sbt_ras (
   reg [SBT_LANES-1:0] sbt_ras_write_s3;
   reg [SBT_LANES*SBT_RAS_PTR_W-1:0] sbt_ras_rpos_s3;
   reg [SBT_LANES*SBT_RAS_PTR_W-1:0] sbt_ras_wpos_s3;
+  reg [BANKS-1:0] sbt_ras_bank_write_s3;
+  reg [BANKS*BANK_ROW_W-1:0] sbt_ras_bank_row_s3;
+  reg [BANKS*SBT_ADDR_W-1:0] sbt_ras_bank_data_s3;
+  wire [HALF_ROW_W-1:0] sbt_ras_even_row_s3;
+  wire [HALF_ROW_W-1:0] sbt_ras_odd_row_s3;
+  wire [SBT_ADDR_W-1:0] sbt_ras_even_s3;
+  wire [SBT_ADDR_W-1:0] sbt_ras_odd_s3;
+  wire [SBT_ADDR_W-1:0] sbt_ras_even_mem[0:HALF_ROWS-1];
+  wire [SBT_ADDR_W-1:0] sbt_ras_odd_mem[0:HALF_ROWS-1];
   reg [LANE_ADDR_W-1:0] sbt_ras_pop_s3;
   reg [LANE_ADDR_W-1:0] sbt_ras_pop_s4;
   reg [SBT_LANES-1:0] sbt_ras_hit_s4;
@@ -63,24 +76,20 @@ module sbt_ras (
     sbt_ras_count_s3 = sbt_ras_count_q;
     sbt_ras_full_s3  = {SBT_LANES{1'b0}};
     sbt_ras_write_s3 = {SBT_LANES{1'b0}};
-    sbt_ras_rpos_s3  = {SBT_LANES * SBT_RAS_PTR_W{1'b0}};
-    sbt_ras_wpos_s3  = {SBT_LANES * SBT_RAS_PTR_W{1'b0}};
     for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
       if (sbt_syn_clear_s3[lane]) begin
         sbt_ras_count_s3 = {SBT_RAS_CNT_W{1'b0}};
       end
-      if (sbt_syn_pop_s3[lane] && sbt_ras_on) begin
-        sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3;
-        if (sbt_ras_count_s3 != {SBT_RAS_CNT_W{1'b0}}) begin
-          sbt_ras_full_s3[lane] = 1'b1;
-          sbt_ras_ptr_s3 = sbt_ras_ptr_s3 - 1'b1;
-          sbt_ras_count_s3 = sbt_ras_count_s3 - 1'b1;
-        end
+      sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3;
+      if (sbt_syn_pop_s3[lane] && sbt_ras_on && sbt_ras_count_s3 != {SBT_RAS_CNT_W{1'b0}}) begin
+        sbt_ras_full_s3[lane] = 1'b1;
+        sbt_ras_ptr_s3 = sbt_ras_ptr_s3 - 1'b1;
+        sbt_ras_count_s3 = sbt_ras_count_s3 - 1'b1;
       end
+      sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3 + 1'b1;
       if (sbt_syn_push_s3[lane] && sbt_ras_on) begin
         sbt_ras_ptr_s3 = sbt_ras_ptr_s3 + 1'b1;
         sbt_ras_write_s3[lane] = 1'b1;
-        sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] = sbt_ras_ptr_s3;
         if (sbt_ras_count_s3 != sbt_ing_ras) begin
           sbt_ras_count_s3 = sbt_ras_count_s3 + 1'b1;
         end
@@ -88,25 +97,6 @@ module sbt_ras (
     end
   end
 
-  // POP READ WITH FORWARDING
-  always @(*) begin : p_pop_read
-    integer lane;
-    integer older;
-    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
-      sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
-          sbt_ras_mem[sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W]];
-      for (older = 0; older < lane; older = older + 1) begin
-        if (sbt_ras_write_s3[older] &&
-            sbt_ras_wpos_s3[older*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] ==
-            sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W]) begin
-          sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
-              sbt_syn_fall_s3[older*SBT_ADDR_W+:SBT_ADDR_W];
-        end
-      end
-    end
-  end
-
-  // STACK UPDATE
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_ras_ptr_q   <= {SBT_RAS_PTR_W{1'b0}};
@@ -120,14 +110,77 @@ module sbt_ras (
     end
   end
 
-  always @(posedge clk_core) begin : p_stack_write
+  // BANK WRITES
+  // The pushes of one group land in at most four consecutive positions, so
+  // each bank of position mod 4 takes one write. A later lane that pushes
+  // to the same position wins.
+  always @(*) begin : p_bank_write
+    integer bank;
     integer lane;
-    integer entry;
-    for (entry = 0; entry < SBT_RAS_ENTRIES; entry = entry + 1) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      sbt_ras_bank_write_s3[bank] = 1'b0;
+      sbt_ras_bank_row_s3[bank*BANK_ROW_W+:BANK_ROW_W] = sbt_ras_wpos_s3[BANK_SEL_W+:BANK_ROW_W];
+      sbt_ras_bank_data_s3[bank*SBT_ADDR_W+:SBT_ADDR_W] = sbt_syn_fall_s3[SBT_ADDR_W-1:0];
       for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
         if (sbt_ras_write_s3[lane] &&
-            sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] == entry[SBT_RAS_PTR_W-1:0]) begin
-          sbt_ras_mem[entry] <= sbt_syn_fall_s3[lane*SBT_ADDR_W+:SBT_ADDR_W];
+            sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+:BANK_SEL_W] == bank[BANK_SEL_W-1:0]) begin
+          sbt_ras_bank_write_s3[bank] = 1'b1;
+          sbt_ras_bank_row_s3[bank*BANK_ROW_W+:BANK_ROW_W] =
+              sbt_ras_wpos_s3[lane*SBT_RAS_PTR_W+BANK_SEL_W+:BANK_ROW_W];
+          sbt_ras_bank_data_s3[bank*SBT_ADDR_W+:SBT_ADDR_W] =
+              sbt_syn_fall_s3[lane*SBT_ADDR_W+:SBT_ADDR_W];
+        end
+      end
+    end
+  end
+
+  // STACK ENTRIES
+  genvar entry;
+  generate
+    for (entry = 0; entry < SBT_RAS_ENTRIES; entry = entry + 1) begin : g_entry
+      localparam [SBT_RAS_PTR_W-1:0] POSITION = entry;
+      localparam [BANK_SEL_W-1:0] BANK = POSITION[BANK_SEL_W-1:0];
+      localparam [BANK_ROW_W-1:0] ROW = POSITION[SBT_RAS_PTR_W-1:BANK_SEL_W];
+      reg [SBT_ADDR_W-1:0] value_q;
+
+      always @(posedge clk_core) begin
+        if (sbt_ras_bank_write_s3[BANK] &&
+            sbt_ras_bank_row_s3[BANK*BANK_ROW_W+:BANK_ROW_W] == ROW) begin
+          value_q <= sbt_ras_bank_data_s3[BANK*SBT_ADDR_W+:SBT_ADDR_W];
+        end
+      end
+
+      if (POSITION[0]) begin : g_odd
+        assign sbt_ras_odd_mem[POSITION[SBT_RAS_PTR_W-1:1]] = value_q;
+      end else begin : g_even
+        assign sbt_ras_even_mem[POSITION[SBT_RAS_PTR_W-1:1]] = value_q;
+      end
+    end
+  endgenerate
+
+  // TOP TWO READS
+  // A pop above the pointer always finds a push of its own group, and a
+  // group pops at most twice, so only the entries at the pointer and one
+  // below it are read from the array. They differ in parity.
+  assign sbt_ras_even_row_s3 = sbt_ras_ptr_q[SBT_RAS_PTR_W-1:1];
+  assign sbt_ras_odd_row_s3 = sbt_ras_ptr_q[SBT_RAS_PTR_W-1:1] -
+      {{(HALF_ROW_W - 1) {1'b0}}, !sbt_ras_ptr_q[0]};
+  assign sbt_ras_even_s3 = sbt_ras_even_mem[sbt_ras_even_row_s3];
+  assign sbt_ras_odd_s3 = sbt_ras_odd_mem[sbt_ras_odd_row_s3];
+
+  // POP READ WITH FORWARDING
+  always @(*) begin : p_pop_read
+    integer lane;
+    integer older;
+    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+      sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
+          sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W] ? sbt_ras_odd_s3 : sbt_ras_even_s3;
+      for (older = 0; older < lane; older = older + 1) begin
+        if (sbt_ras_write_s3[older] &&
+            sbt_ras_wpos_s3[older*SBT_RAS_PTR_W+:SBT_RAS_PTR_W] ==
+            sbt_ras_rpos_s3[lane*SBT_RAS_PTR_W+:SBT_RAS_PTR_W]) begin
+          sbt_ras_pop_s3[lane*SBT_ADDR_W+:SBT_ADDR_W] =
+              sbt_syn_fall_s3[older*SBT_ADDR_W+:SBT_ADDR_W];
         end
       end
     end
