@@ -66,10 +66,17 @@ module sbt_backend_sva (
     input logic fabric_reset,
     input logic evq_valid,
     input logic evq_pop,
+    input logic bq_valid,
+    input logic bq_pop,
     input logic advance,
     input logic former_ready,
-    input logic valid_s4,
-    input logic last_s4,
+    input logic pass_load,
+    input logic pass_first,
+    input logic pass_last,
+    input logic [3:0] pass_lanes,
+    input logic [39:0] pass_ctrl,
+    input logic [1:0] pass_op_valid,
+    input logic [3:0] pass_op_lane,
     input logic beat_valid,
     input logic beat_ready,
     input logic fifo_wr_valid,
@@ -77,16 +84,105 @@ module sbt_backend_sva (
     input logic be_idle
 );
 
+  `include "sbt_defs.vh"
+
   default clocking cb @(posedge clk_core);
   endclocking
-  default disable iff (!rst_core_n); pop_needs_entry :
+  default disable iff (!rst_core_n);
+
+  // Lane classes of the pass at the former
+  logic [3:0] lane_point;
+  logic [3:0] lane_compress;
+  logic [3:0] lane_barrier;
+  logic [3:0] pass_compress;
+  logic [3:0] pass_barrier;
+  logic [1:0] op_lane[2];
+  logic [2:0] pass_end;
+  always_comb begin
+    pass_end = 3'd0;
+    for (int l = 0; l < 4; l++) begin
+      logic [2:0] barrier;
+      logic [1:0] tgt;
+      barrier = pass_ctrl[l*SBT_ML_W+SBT_ML_BARRIER+:3];
+      tgt = pass_ctrl[l*SBT_ML_W+SBT_ML_TGT+:2];
+      lane_barrier[l] = barrier != SBT_BAR_NONE;
+      lane_point[l] = barrier == SBT_BAR_TRAP || barrier == SBT_BAR_STOP || barrier == SBT_BAR_OVF;
+      lane_compress[l] = lane_point[l] || tgt == SBT_TGT_ADDR || tgt == SBT_TGT_INDIRECT;
+      if (pass_lanes[l]) pass_end = 3'(l + 1);
+    end
+    pass_compress = pass_lanes & lane_compress;
+    pass_barrier = pass_lanes & lane_barrier;
+    op_lane[0] = pass_op_lane[1:0];
+    op_lane[1] = pass_op_lane[3:2];
+  end
+
+  // Lanes the next pass must start at, and payloads and entries in flight
+  logic [2:0] next_lane;
+  int payloads_owed;
+  int entries_owed;
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      next_lane <= 3'd0;
+      payloads_owed <= 0;
+      entries_owed <= 0;
+    end else if (fabric_reset) begin
+      next_lane <= 3'd0;
+      payloads_owed <= 0;
+      entries_owed <= 0;
+    end else begin
+      if (pass_load) next_lane <= pass_last ? 3'd0 : pass_end;
+      payloads_owed <= payloads_owed + int'(bq_pop) - int'(pass_load && pass_barrier != 4'd0);
+      entries_owed  <= entries_owed + int'(evq_pop) - int'(pass_load && pass_last);
+    end
+  end
+
+  // Queue heads
+  pop_needs_entry :
   assert property (evq_pop |-> evq_valid);
+  pop_needs_payload :
+  assert property (bq_pop |-> bq_valid);
   pop_not_in_reset :
-  assert property (fabric_reset |-> !evq_pop && !fifo_wr_valid);
+  assert property (fabric_reset |-> !evq_pop && !bq_pop && !pass_load && !fifo_wr_valid);
   pop_moves_pipe :
-  assert property (evq_pop |-> advance);
-  former_takes_last_pass :
-  assert property (valid_s4 && last_s4 && advance |-> former_ready);
+  assert property (evq_pop || bq_pop |-> advance);
+  payloads_in_flight :
+  assert property (payloads_owed >= 0 && payloads_owed <= 3);
+  entries_in_flight :
+  assert property (entries_owed >= 0 && entries_owed <= 4);
+  idle_owes_nothing :
+  assert property (be_idle |-> payloads_owed == 0 && entries_owed == 0);
+
+  // Passes
+  former_takes_pass :
+  assert property (pass_load |-> former_ready);
+  pass_not_empty :
+  assert property (pass_load |-> pass_lanes != 4'd0);
+  pass_lanes_in_order :
+  assert property (pass_load |-> ((pass_lanes + (pass_lanes & -pass_lanes)) & pass_lanes) == 4'd0);
+  pass_starts_after_last :
+  assert property (pass_load |-> pass_lanes[next_lane[1:0]] && next_lane != 3'd4 &&
+                   (pass_lanes & ((4'd1 << next_lane) - 4'd1)) == 4'd0);
+  pass_first_lane :
+  assert property (pass_load |-> pass_first == (next_lane == 3'd0));
+  pass_last_lane :
+  assert property (pass_load |-> pass_last == pass_lanes[3]);
+  pass_two_compressions :
+  assert property (pass_load |-> $countones(pass_compress) <= 2);
+  pass_one_barrier :
+  assert property (pass_load |-> $countones(pass_barrier) <= 1);
+  pass_ops_match :
+  assert property (pass_load |-> $countones(
+      pass_op_valid
+  ) == $countones(
+      pass_compress
+  ) && (pass_op_valid[0] || !pass_op_valid[1]));
+  pass_op_lanes :
+  assert property (pass_load && pass_op_valid[0] |-> pass_compress[op_lane[0]] &&
+                   (pass_compress & ((4'd1 << op_lane[0]) - 4'd1)) == 4'd0);
+  pass_op_order :
+  assert property (pass_load && pass_op_valid[1] |-> pass_compress[op_lane[1]] && op_lane[1] > op_lane[0]);
+
+  // Packer side
   write_has_space :
   assert property (fifo_wr_valid |-> fifo_free != 8'd0);
   idle_means_quiet :
@@ -97,7 +193,9 @@ module sbt_backend_sva (
   cover_beat_backpressure :
   cover property (beat_valid && !beat_ready);
   cover_multi_pass :
-  cover property (valid_s4 && !last_s4);
+  cover property (pass_load && !pass_last);
+  cover_two_ops :
+  cover property (pass_load && pass_op_valid == 2'b11);
 
 endmodule
 
@@ -124,10 +222,17 @@ bind sbt_backend sbt_backend_sva u_backend_sva (
     .fabric_reset(fabric_reset),
     .evq_valid(evq_valid),
     .evq_pop(evq_pop),
+    .bq_valid(bq_valid),
+    .bq_pop(bq_pop),
     .advance(sbt_be_advance),
     .former_ready(sbt_be_former_ready),
-    .valid_s4(sbt_be_valid_s4),
-    .last_s4(sbt_be_last_s4),
+    .pass_load(sbt_be_pass_load),
+    .pass_first(sbt_be_first_s4),
+    .pass_last(sbt_be_last_s4),
+    .pass_lanes(sbt_be_lanes_s4),
+    .pass_ctrl(sbt_be_ctrl_s4),
+    .pass_op_valid(sbt_be_op_valid_s4),
+    .pass_op_lane(sbt_be_op_lane_s4),
     .beat_valid(sbt_be_beat_valid),
     .beat_ready(sbt_be_beat_ready),
     .fifo_wr_valid(fifo_wr_valid),

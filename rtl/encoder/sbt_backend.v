@@ -1,4 +1,4 @@
-// Encoder back end from the event queue head to the hart FIFO.
+// Encoder back end from the queue heads to the hart FIFO.
 
 module sbt_backend (
     clk_core,
@@ -9,6 +9,9 @@ module sbt_backend (
     evq_valid,
     evq_entry,
     evq_pop,
+    bq_valid,
+    bq_payload,
+    bq_pop,
     fifo_free,
     fifo_wr_valid,
     fifo_wr_data,
@@ -32,16 +35,21 @@ module sbt_backend (
   input wire hart_enable;
   input wire fabric_reset;
   input wire evq_valid;
-  input wire [SBT_EV_W-1:0] evq_entry;
+  input wire [SBT_ME_W-1:0] evq_entry;
   output wire evq_pop;
+  input wire bq_valid;
+  input wire [SBT_BP_W-1:0] bq_payload;
+  output wire bq_pop;
   input wire [SBT_FIFO_PTR_W:0] fifo_free;
   output wire fifo_wr_valid;
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
   output wire fifo_wr_entry;
   output wire be_idle;
 
-  localparam SLOTS_W = SBT_LANES * SBT_LN_W;
-  localparam LW = SBT_BE_LANES;
+  localparam CTRL_W = SBT_LANES * SBT_ML_W;
+  localparam OPS = SBT_BE_LANES;
+  localparam IDX_W = SBT_BE_LANE_IDX_W;
+  localparam MAP_COUNT_W = SBT_ME_TARGET0 - SBT_ME_MAP_COUNT;
 
   // CONFIG SAMPLED AT ENABLE
   reg sbt_be_enable_q;
@@ -85,123 +93,45 @@ module sbt_backend (
   end
 
   // PIPELINE CONTROL
-  // Stages s1 to s4 move together. An entry leaves s1 after its last
-  // compressor pass, and only that pass carries it into the former.
+  // Stages s1 to s4 move together. s1 keeps an entry until its last pass
+  // has gone, and every pass reaches the former on its own.
   wire sbt_be_advance;
   wire sbt_be_former_ready;
-  reg  sbt_be_valid_s1;
-  reg  sbt_be_valid_s2;
-  reg  sbt_be_valid_s3;
-  reg  sbt_be_valid_s4;
-  reg  sbt_be_last_s2;
-  reg  sbt_be_last_s3;
-  reg  sbt_be_last_s4;
-  wire sbt_be_done_s1;
-  wire sbt_be_load_s4;
+  wire sbt_be_pass_load;
+  wire sbt_be_go_s1;
+  reg sbt_be_valid_s1;
+  reg sbt_be_valid_s2;
+  reg sbt_be_valid_s3;
+  reg sbt_be_valid_s4;
+  reg [SBT_LANES-1:0] sbt_be_lanes_s1;
+  reg sbt_be_barrier_s1;  // the pass holds a barrier lane
+  wire sbt_be_last_s1 = sbt_be_lanes_s1[SBT_LANES-1];
 
-  assign sbt_be_advance = !fabric_reset && (!(sbt_be_valid_s4 && sbt_be_last_s4) || sbt_be_former_ready);
-  assign sbt_be_load_s4 = sbt_be_advance && sbt_be_valid_s4 && sbt_be_last_s4;
-  assign evq_pop = sbt_be_advance && evq_valid && (!sbt_be_valid_s1 || sbt_be_done_s1);
+  assign sbt_be_advance = !fabric_reset && (!sbt_be_valid_s4 || sbt_be_former_ready);
+  assign sbt_be_pass_load = sbt_be_advance && sbt_be_valid_s4;
+  assign sbt_be_go_s1 = sbt_be_valid_s1 && (!sbt_be_barrier_s1 || bq_valid);
+  assign evq_pop = sbt_be_advance && evq_valid && (!sbt_be_valid_s1 || (sbt_be_go_s1 && sbt_be_last_s1));
+  assign bq_pop = sbt_be_advance && sbt_be_go_s1 && sbt_be_barrier_s1;
 
-  // S1 ENTRY AND OPS
-  reg [SBT_EV_W-1:0] sbt_be_entry_s1;
-  reg [SBT_BE_OPS-1:0] sbt_be_issued_s1;
-  reg [SBT_BE_OPS-1:0] sbt_be_ops_s1;
-  reg [SBT_LANES-1:0] sbt_be_clear_at_s1;  // SYNC or TRAP between the slot's two ops
-  reg [SBT_LANES-1:0] sbt_be_slot_valid_s1;
-  reg [SBT_LANES*3-1:0] sbt_be_slot_barrier_s1;
-  reg [SBT_LANES*2-1:0] sbt_be_slot_tgt_s1;
-  reg [SBT_LANES*SBT_ADDR_W-1:0] sbt_be_slot_target_s1;
-  reg [SBT_LANES*SBT_ADDR_W-1:0] sbt_be_slot_point_s1;
-  integer s;
-
-  always @(*) begin
-    for (s = 0; s < SBT_LANES; s = s + 1) begin
-      sbt_be_slot_valid_s1[s] = sbt_be_entry_s1[s*SBT_LN_W+SBT_LN_VALID];
-      sbt_be_slot_barrier_s1[s*3+:3] = sbt_be_entry_s1[s*SBT_LN_W+SBT_LN_BARRIER+:3];
-      sbt_be_slot_tgt_s1[s*2+:2] = sbt_be_entry_s1[s*SBT_LN_W+SBT_LN_TGT+:2];
-      sbt_be_slot_target_s1[s*SBT_ADDR_W+:SBT_ADDR_W] = sbt_be_entry_s1[s*SBT_LN_W+SBT_LN_TARGET+:SBT_ADDR_W];
-      sbt_be_slot_point_s1[s*SBT_ADDR_W+:SBT_ADDR_W] = sbt_be_entry_s1[s*SBT_LN_W+SBT_LN_POINT+:SBT_ADDR_W];
-      sbt_be_ops_s1[s*2+SBT_BE_OP_POINT] = sbt_be_slot_valid_s1[s] &&
-          (sbt_be_slot_barrier_s1[s*3+:3] == SBT_BAR_TRAP || sbt_be_slot_barrier_s1[s*3+:3] == SBT_BAR_STOP ||
-           sbt_be_slot_barrier_s1[s*3+:3] == SBT_BAR_OVF);
-      sbt_be_ops_s1[s*2+SBT_BE_OP_TARGET] = sbt_be_slot_valid_s1[s] &&
-          (sbt_be_slot_tgt_s1[s*2+:2] == SBT_TGT_ADDR || sbt_be_slot_tgt_s1[s*2+:2] == SBT_TGT_INDIRECT);
-      sbt_be_clear_at_s1[s] = sbt_be_slot_valid_s1[s] &&
-          (sbt_be_slot_barrier_s1[s*3+:3] == SBT_BAR_SYNC || sbt_be_slot_barrier_s1[s*3+:3] == SBT_BAR_TRAP);
-    end
-  end
-
-  // Two ops a pass, in program order
-  wire [SBT_BE_OPS-1:0] sbt_be_pending_s1 = sbt_be_ops_s1 & ~sbt_be_issued_s1;
-  wire [SBT_BE_OPS-1:0] sbt_be_first_s1 = sbt_be_pending_s1 & (~sbt_be_pending_s1 + 1'b1);
-  wire [SBT_BE_OPS-1:0] sbt_be_rest_s1 = sbt_be_pending_s1 & ~sbt_be_first_s1;
-  wire [SBT_BE_OPS-1:0] sbt_be_second_s1 = sbt_be_rest_s1 & (~sbt_be_rest_s1 + 1'b1);
-  wire [SBT_BE_OPS-1:0] sbt_be_left_s1 = sbt_be_rest_s1 & ~sbt_be_second_s1;
-  wire [LW-1:0] sbt_be_lane_valid_s1 = {|sbt_be_second_s1, |sbt_be_first_s1} & {LW{sbt_be_valid_s1}};
-  reg [LW*SBT_BE_OP_W-1:0] sbt_be_lane_op_s1;
-  reg [LW-1:0] sbt_be_lane_lookup_s1;
-  reg [LW-1:0] sbt_be_lane_clear_s1;
-  reg [LW*SBT_ADDR_W-1:0] sbt_be_lane_target_s1;
-  reg sbt_be_pass_clear_s1;
-  reg [SBT_BE_OP_W-1:0] sbt_be_op_a;
-  reg [SBT_BE_OP_W-1:0] sbt_be_op_b;
-  reg [SBT_BE_OP_W-1:0] sbt_be_clear_pos;  // point op of the slot
-  integer o;
-
-  assign sbt_be_done_s1 = sbt_be_valid_s1 && (sbt_be_left_s1 == {SBT_BE_OPS{1'b0}});
-
-  always @(*) begin
-    sbt_be_op_a = {SBT_BE_OP_W{1'b0}};
-    sbt_be_op_b = {SBT_BE_OP_W{1'b0}};
-    for (o = 0; o < SBT_BE_OPS; o = o + 1) begin
-      if (sbt_be_first_s1[o]) sbt_be_op_a = sbt_be_op_a | o[SBT_BE_OP_W-1:0];
-      if (sbt_be_second_s1[o]) sbt_be_op_b = sbt_be_op_b | o[SBT_BE_OP_W-1:0];
-    end
-    sbt_be_lane_op_s1 = {sbt_be_op_b, sbt_be_op_a};
-
-    // Cache clears placed against the lane ops
-    sbt_be_lane_clear_s1 = {LW{1'b0}};
-    sbt_be_pass_clear_s1 = 1'b0;
-    for (s = 0; s < SBT_LANES; s = s + 1) begin
-      sbt_be_clear_pos = {s[SBT_BE_OP_W-2:0], 1'b0};
-      if (sbt_be_clear_at_s1[s] && ((sbt_be_issued_s1 >> (s * 2 + 1)) == {SBT_BE_OPS{1'b0}})) begin
-        if (sbt_be_lane_valid_s1[0] && sbt_be_op_a > sbt_be_clear_pos)
-          sbt_be_lane_clear_s1[0] = 1'b1;
-        if (sbt_be_lane_valid_s1[0] && sbt_be_op_a <= sbt_be_clear_pos && sbt_be_lane_valid_s1[1] &&
-            sbt_be_op_b > sbt_be_clear_pos) begin
-          sbt_be_lane_clear_s1[1] = 1'b1;
-        end
-        if (sbt_be_done_s1 && (!sbt_be_lane_valid_s1[0] || sbt_be_op_a <= sbt_be_clear_pos) &&
-            (!sbt_be_lane_valid_s1[1] || sbt_be_op_b <= sbt_be_clear_pos)) begin
-          sbt_be_pass_clear_s1 = 1'b1;
-        end
-      end
-    end
-
-    sbt_be_lane_lookup_s1[0] = sbt_be_op_a[0] == SBT_BE_OP_TARGET[0] &&
-        sbt_be_slot_tgt_s1[sbt_be_op_a[SBT_BE_OP_W-1:1]*2+:2] == SBT_TGT_INDIRECT;
-    sbt_be_lane_lookup_s1[1] = sbt_be_op_b[0] == SBT_BE_OP_TARGET[0] &&
-        sbt_be_slot_tgt_s1[sbt_be_op_b[SBT_BE_OP_W-1:1]*2+:2] == SBT_TGT_INDIRECT;
-    sbt_be_lane_target_s1 = {
-      sbt_be_slot_target_s1[sbt_be_op_b[SBT_BE_OP_W-1:1]*SBT_ADDR_W+:SBT_ADDR_W],
-      sbt_be_slot_target_s1[sbt_be_op_a[SBT_BE_OP_W-1:1]*SBT_ADDR_W+:SBT_ADDR_W]
-    };
-  end
+  // S1 ENTRY
+  reg [SBT_ME_W-1:0] sbt_be_entry_s1;
+  reg [SBT_LANES-1:0] sbt_be_sent_s1;  // lanes of earlier passes
+  wire [CTRL_W-1:0] sbt_be_ctrl_s1 = sbt_be_entry_s1[SBT_ME_LANES+:CTRL_W];
+  wire [2*SBT_ADDR_W-1:0] sbt_be_slot_target_s1 = sbt_be_entry_s1[SBT_ME_TARGET0+:2*SBT_ADDR_W];
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      sbt_be_valid_s1  <= 1'b0;
-      sbt_be_issued_s1 <= {SBT_BE_OPS{1'b0}};
+      sbt_be_valid_s1 <= 1'b0;
+      sbt_be_sent_s1  <= {SBT_LANES{1'b0}};
     end else if (fabric_reset) begin
-      sbt_be_valid_s1  <= 1'b0;
-      sbt_be_issued_s1 <= {SBT_BE_OPS{1'b0}};
+      sbt_be_valid_s1 <= 1'b0;
+      sbt_be_sent_s1  <= {SBT_LANES{1'b0}};
     end else if (sbt_be_advance) begin
-      if (!sbt_be_valid_s1 || sbt_be_done_s1) begin
-        sbt_be_valid_s1  <= evq_valid;
-        sbt_be_issued_s1 <= {SBT_BE_OPS{1'b0}};
-      end else begin
-        sbt_be_issued_s1 <= sbt_be_issued_s1 | sbt_be_first_s1 | sbt_be_second_s1;
+      if (!sbt_be_valid_s1 || (sbt_be_go_s1 && sbt_be_last_s1)) begin
+        sbt_be_valid_s1 <= evq_valid;
+        sbt_be_sent_s1  <= {SBT_LANES{1'b0}};
+      end else if (sbt_be_go_s1) begin
+        sbt_be_sent_s1 <= sbt_be_sent_s1 | sbt_be_lanes_s1;
       end
     end
   end
@@ -210,23 +140,145 @@ module sbt_backend (
     if (evq_pop) sbt_be_entry_s1 <= evq_entry;
   end
 
-  // S2 TO S4 ENTRY
-  reg [SBT_EV_W-1:0] sbt_be_entry_s2;
-  reg [SBT_EV_W-1:0] sbt_be_entry_s3;
-  reg [SBT_EV_W-1:0] sbt_be_entry_s4;
-  reg [LW*SBT_BE_OP_W-1:0] sbt_be_lane_op_s2;
-  reg [LW*SBT_BE_OP_W-1:0] sbt_be_lane_op_s3;
-  reg [LW*SBT_BE_OP_W-1:0] sbt_be_lane_op_s4;
-  reg [LW-1:0] sbt_be_lane_hit_s4;
-  reg [LW*SBT_BE_JTC_IDX_W-1:0] sbt_be_lane_index_s4;
-  wire [LW-1:0] sbt_be_lane_hit_s3;
-  wire [LW*SBT_BE_JTC_IDX_W-1:0] sbt_be_lane_index_s3;
+  // PASS SELECTION
+  // The pass takes the next lanes in program order and stops before a lane
+  // that would make a third compression or a second barrier.
+  reg [SBT_LANES*3-1:0] sbt_be_barrier_code_s1;
+  reg [SBT_LANES*2-1:0] sbt_be_tgt_s1;
+  reg [SBT_LANES-1:0] sbt_be_tsel_s1;
+  reg [SBT_LANES-1:0] sbt_be_point_s1;  // compresses its barrier address
+  reg [SBT_LANES-1:0] sbt_be_compress_s1;
+  reg [SBT_LANES-1:0] sbt_be_has_barrier_s1;
+  reg [1:0] sbt_be_compress_count;
+  reg sbt_be_open;
+  integer s;
+
+  always @(*) begin
+    sbt_be_lanes_s1 = {SBT_LANES{1'b0}};
+    sbt_be_compress_count = 2'd0;
+    sbt_be_barrier_s1 = 1'b0;
+    sbt_be_open = 1'b1;
+    for (s = 0; s < SBT_LANES; s = s + 1) begin
+      sbt_be_barrier_code_s1[s*3+:3] = sbt_be_ctrl_s1[s*SBT_ML_W+SBT_ML_BARRIER+:3];
+      sbt_be_tgt_s1[s*2+:2] = sbt_be_ctrl_s1[s*SBT_ML_W+SBT_ML_TGT+:2];
+      sbt_be_tsel_s1[s] = sbt_be_ctrl_s1[s*SBT_ML_W+SBT_ML_TSEL];
+      sbt_be_has_barrier_s1[s] = sbt_be_barrier_code_s1[s*3+:3] != SBT_BAR_NONE;
+      sbt_be_point_s1[s] = sbt_be_barrier_code_s1[s*3+:3] == SBT_BAR_TRAP ||
+          sbt_be_barrier_code_s1[s*3+:3] == SBT_BAR_STOP || sbt_be_barrier_code_s1[s*3+:3] == SBT_BAR_OVF;
+      sbt_be_compress_s1[s] = sbt_be_point_s1[s] || sbt_be_tgt_s1[s*2+:2] == SBT_TGT_ADDR ||
+          sbt_be_tgt_s1[s*2+:2] == SBT_TGT_INDIRECT;
+      if (!sbt_be_sent_s1[s]) begin
+        if ((sbt_be_compress_s1[s] && sbt_be_compress_count == 2'd2) ||
+            (sbt_be_has_barrier_s1[s] && sbt_be_barrier_s1)) begin
+          sbt_be_open = 1'b0;
+        end
+        if (sbt_be_open) begin
+          sbt_be_lanes_s1[s] = 1'b1;
+          sbt_be_compress_count = sbt_be_compress_count + {1'b0, sbt_be_compress_s1[s]};
+          sbt_be_barrier_s1 = sbt_be_barrier_s1 || sbt_be_has_barrier_s1[s];
+        end
+      end
+    end
+  end
+
+  // Ops of the pass, the barrier lane and the cache clear
+  reg [OPS-1:0] sbt_be_op_valid_s1;
+  reg [OPS*IDX_W-1:0] sbt_be_op_lane_s1;
+  reg [IDX_W-1:0] sbt_be_barrier_lane_s1;
+  reg [OPS-1:0] sbt_be_op_after_s1;  // the op follows the pass's barrier
+  reg [OPS-1:0] sbt_be_op_lookup_s1;
+  reg [OPS*SBT_ADDR_W-1:0] sbt_be_op_target_s1;
+  reg [OPS-1:0] sbt_be_op_clear_s1;
+  reg sbt_be_pass_clear_s1;
+  reg sbt_be_clear_s1;
+  reg sbt_be_trap_s1;
+  reg [IDX_W-1:0] sbt_be_lane;
+  integer o;
+
+  always @(*) begin
+    sbt_be_op_valid_s1 = {OPS{1'b0}};
+    sbt_be_op_lane_s1 = {OPS * IDX_W{1'b0}};
+    sbt_be_barrier_lane_s1 = {IDX_W{1'b0}};
+    for (s = 0; s < SBT_LANES; s = s + 1) begin
+      if (sbt_be_lanes_s1[s] && sbt_be_compress_s1[s]) begin
+        if (!sbt_be_op_valid_s1[0]) begin
+          sbt_be_op_valid_s1[0] = 1'b1;
+          sbt_be_op_lane_s1[0+:IDX_W] = s[IDX_W-1:0];
+        end else begin
+          sbt_be_op_valid_s1[1] = 1'b1;
+          sbt_be_op_lane_s1[IDX_W+:IDX_W] = s[IDX_W-1:0];
+        end
+      end
+      if (sbt_be_lanes_s1[s] && sbt_be_has_barrier_s1[s]) sbt_be_barrier_lane_s1 = s[IDX_W-1:0];
+    end
+
+    sbt_be_clear_s1 = sbt_be_barrier_s1 &&
+        (sbt_be_barrier_code_s1[sbt_be_barrier_lane_s1*3+:3] == SBT_BAR_SYNC ||
+         sbt_be_barrier_code_s1[sbt_be_barrier_lane_s1*3+:3] == SBT_BAR_TRAP);
+    sbt_be_trap_s1 = sbt_be_barrier_s1 && sbt_be_barrier_code_s1[sbt_be_barrier_lane_s1*3+:3] == SBT_BAR_TRAP;
+    for (o = 0; o < OPS; o = o + 1) begin
+      sbt_be_lane = sbt_be_op_lane_s1[o*IDX_W+:IDX_W];
+      sbt_be_op_after_s1[o] = sbt_be_op_valid_s1[o] &&
+          (sbt_be_lane > sbt_be_barrier_lane_s1 || (sbt_be_lane == sbt_be_barrier_lane_s1 && !sbt_be_point_s1[sbt_be_lane]));
+      sbt_be_op_lookup_s1[o] = !sbt_be_point_s1[sbt_be_lane] && sbt_be_tgt_s1[sbt_be_lane*2+:2] == SBT_TGT_INDIRECT;
+      sbt_be_op_target_s1[o*SBT_ADDR_W+:SBT_ADDR_W] = sbt_be_slot_target_s1[sbt_be_tsel_s1[sbt_be_lane]*SBT_ADDR_W+:SBT_ADDR_W];
+    end
+
+    // The one clear of a pass goes ahead of the first op that follows it
+    sbt_be_op_clear_s1[0] = sbt_be_clear_s1 && sbt_be_op_after_s1[0];
+    sbt_be_op_clear_s1[1] = sbt_be_clear_s1 && sbt_be_op_after_s1[1] && !sbt_be_op_after_s1[0];
+    sbt_be_pass_clear_s1  = sbt_be_clear_s1 && !sbt_be_op_after_s1[0] && !sbt_be_op_after_s1[1];
+  end
+
+  // Payload for the former, with the handler in place of a TRAP's epc
+  wire [SBT_ADDR_W-1:0] sbt_be_handler_s1 =
+      sbt_be_slot_target_s1[sbt_be_tsel_s1[sbt_be_barrier_lane_s1]*SBT_ADDR_W+:SBT_ADDR_W];
+  wire [SBT_BP_W-1:0] sbt_be_payload_s1 = {
+    bq_payload[SBT_BP_W-1:SBT_BP_ADDR+SBT_ADDR_W],
+    sbt_be_trap_s1 ? sbt_be_handler_s1 : bq_payload[SBT_BP_ADDR+:SBT_ADDR_W]
+  };
+
+  // S2 TO S4 PASS FIELDS
+  reg sbt_be_first_s2;
+  reg sbt_be_first_s3;
+  reg sbt_be_first_s4;
+  reg sbt_be_last_s2;
+  reg sbt_be_last_s3;
+  reg sbt_be_last_s4;
+  reg sbt_be_flush_s2;
+  reg sbt_be_flush_s3;
+  reg sbt_be_flush_s4;
+  reg [SBT_LANES-1:0] sbt_be_lanes_s2;
+  reg [SBT_LANES-1:0] sbt_be_lanes_s3;
+  reg [SBT_LANES-1:0] sbt_be_lanes_s4;
+  reg [CTRL_W-1:0] sbt_be_ctrl_s2;
+  reg [CTRL_W-1:0] sbt_be_ctrl_s3;
+  reg [CTRL_W-1:0] sbt_be_ctrl_s4;
+  reg [SBT_MAP_W-1:0] sbt_be_map_s2;
+  reg [SBT_MAP_W-1:0] sbt_be_map_s3;
+  reg [SBT_MAP_W-1:0] sbt_be_map_s4;
+  reg [MAP_COUNT_W-1:0] sbt_be_map_count_s2;
+  reg [MAP_COUNT_W-1:0] sbt_be_map_count_s3;
+  reg [MAP_COUNT_W-1:0] sbt_be_map_count_s4;
+  reg [OPS*IDX_W-1:0] sbt_be_op_lane_s2;
+  reg [OPS*IDX_W-1:0] sbt_be_op_lane_s3;
+  reg [OPS*IDX_W-1:0] sbt_be_op_lane_s4;
+  reg [SBT_BP_W-1:0] sbt_be_payload_s2;
+  reg [SBT_BP_W-1:0] sbt_be_payload_s3;
+  reg [SBT_BP_W-1:0] sbt_be_payload_s4;
+  reg [OPS-1:0] sbt_be_op_hit_s4;
+  reg [OPS*SBT_BE_JTC_IDX_W-1:0] sbt_be_op_index_s4;
+  wire [OPS-1:0] sbt_be_op_hit_s3;
+  wire [OPS*SBT_BE_JTC_IDX_W-1:0] sbt_be_op_index_s3;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_be_valid_s2 <= 1'b0;
       sbt_be_valid_s3 <= 1'b0;
       sbt_be_valid_s4 <= 1'b0;
+      sbt_be_first_s2 <= 1'b0;
+      sbt_be_first_s3 <= 1'b0;
+      sbt_be_first_s4 <= 1'b0;
       sbt_be_last_s2  <= 1'b0;
       sbt_be_last_s3  <= 1'b0;
       sbt_be_last_s4  <= 1'b0;
@@ -234,14 +286,20 @@ module sbt_backend (
       sbt_be_valid_s2 <= 1'b0;
       sbt_be_valid_s3 <= 1'b0;
       sbt_be_valid_s4 <= 1'b0;
+      sbt_be_first_s2 <= 1'b0;
+      sbt_be_first_s3 <= 1'b0;
+      sbt_be_first_s4 <= 1'b0;
       sbt_be_last_s2  <= 1'b0;
       sbt_be_last_s3  <= 1'b0;
       sbt_be_last_s4  <= 1'b0;
     end else if (sbt_be_advance) begin
-      sbt_be_valid_s2 <= sbt_be_valid_s1;
+      sbt_be_valid_s2 <= sbt_be_go_s1;
       sbt_be_valid_s3 <= sbt_be_valid_s2;
       sbt_be_valid_s4 <= sbt_be_valid_s3;
-      sbt_be_last_s2  <= sbt_be_done_s1;
+      sbt_be_first_s2 <= sbt_be_sent_s1 == {SBT_LANES{1'b0}};
+      sbt_be_first_s3 <= sbt_be_first_s2;
+      sbt_be_first_s4 <= sbt_be_first_s3;
+      sbt_be_last_s2  <= sbt_be_last_s1;
       sbt_be_last_s3  <= sbt_be_last_s2;
       sbt_be_last_s4  <= sbt_be_last_s3;
     end
@@ -249,22 +307,37 @@ module sbt_backend (
 
   always @(posedge clk_core) begin
     if (sbt_be_advance) begin
-      sbt_be_entry_s2 <= sbt_be_entry_s1;
-      sbt_be_entry_s3 <= sbt_be_entry_s2;
-      sbt_be_entry_s4 <= sbt_be_entry_s3;
-      sbt_be_lane_op_s2 <= sbt_be_lane_op_s1;
-      sbt_be_lane_op_s3 <= sbt_be_lane_op_s2;
-      sbt_be_lane_op_s4 <= sbt_be_lane_op_s3;
-      sbt_be_lane_hit_s4 <= sbt_be_lane_hit_s3;
-      sbt_be_lane_index_s4 <= sbt_be_lane_index_s3;
+      sbt_be_flush_s2 <= sbt_be_entry_s1[SBT_ME_FLUSH] && sbt_be_last_s1;
+      sbt_be_flush_s3 <= sbt_be_flush_s2;
+      sbt_be_flush_s4 <= sbt_be_flush_s3;
+      sbt_be_lanes_s2 <= sbt_be_lanes_s1;
+      sbt_be_lanes_s3 <= sbt_be_lanes_s2;
+      sbt_be_lanes_s4 <= sbt_be_lanes_s3;
+      sbt_be_ctrl_s2 <= sbt_be_ctrl_s1;
+      sbt_be_ctrl_s3 <= sbt_be_ctrl_s2;
+      sbt_be_ctrl_s4 <= sbt_be_ctrl_s3;
+      sbt_be_map_s2 <= sbt_be_entry_s1[SBT_ME_MAP+:SBT_MAP_W];
+      sbt_be_map_s3 <= sbt_be_map_s2;
+      sbt_be_map_s4 <= sbt_be_map_s3;
+      sbt_be_map_count_s2 <= sbt_be_entry_s1[SBT_ME_MAP_COUNT+:MAP_COUNT_W];
+      sbt_be_map_count_s3 <= sbt_be_map_count_s2;
+      sbt_be_map_count_s4 <= sbt_be_map_count_s3;
+      sbt_be_op_lane_s2 <= sbt_be_op_lane_s1;
+      sbt_be_op_lane_s3 <= sbt_be_op_lane_s2;
+      sbt_be_op_lane_s4 <= sbt_be_op_lane_s3;
+      sbt_be_payload_s2 <= sbt_be_payload_s1;
+      sbt_be_payload_s3 <= sbt_be_payload_s2;
+      sbt_be_payload_s4 <= sbt_be_payload_s3;
+      sbt_be_op_hit_s4 <= sbt_be_op_hit_s3;
+      sbt_be_op_index_s4 <= sbt_be_op_index_s3;
     end
   end
 
   // COMPRESSOR AND CACHE
-  wire [LW-1:0] sbt_be_lane_valid_s4;
-  wire [LW*SBT_ADDR_W-1:0] sbt_be_lane_value_s4;
-  wire [LW*SBT_BE_ALEN_W-1:0] sbt_be_lane_length_s4;
-  wire [LW-1:0] sbt_be_lane_form_s4;
+  wire [OPS-1:0] sbt_be_op_valid_s4;
+  wire [OPS*SBT_ADDR_W-1:0] sbt_be_op_value_s4;
+  wire [OPS*SBT_BE_ALEN_W-1:0] sbt_be_op_length_s4;
+  wire [OPS-1:0] sbt_be_op_form_s4;
 
   sbt_addr u_addr (
       .clk_core(clk_core),
@@ -272,18 +345,19 @@ module sbt_backend (
       .be_clear(fabric_reset),
       .be_advance(sbt_be_advance),
       .cfg_va_code(sbt_be_va_code),
-      .slot_valid_s1(sbt_be_slot_valid_s1),
-      .slot_barrier_s1(sbt_be_slot_barrier_s1),
-      .slot_tgt_s1(sbt_be_slot_tgt_s1),
+      .pass_valid_s1(sbt_be_go_s1),
+      .pass_lanes_s1(sbt_be_lanes_s1),
+      .lane_barrier_s1(sbt_be_barrier_code_s1),
+      .lane_tgt_s1(sbt_be_tgt_s1),
+      .lane_tsel_s1(sbt_be_tsel_s1),
       .slot_target_s1(sbt_be_slot_target_s1),
-      .slot_point_s1(sbt_be_slot_point_s1),
-      .lane_valid_s1(sbt_be_lane_valid_s1),
-      .lane_op_s1(sbt_be_lane_op_s1),
-      .entry_done_s1(sbt_be_done_s1),
-      .lane_valid_s4(sbt_be_lane_valid_s4),
-      .lane_value_s4(sbt_be_lane_value_s4),
-      .lane_length_s4(sbt_be_lane_length_s4),
-      .lane_form_s4(sbt_be_lane_form_s4)
+      .barrier_addr_s1(bq_payload[SBT_BP_ADDR+:SBT_ADDR_W]),
+      .op_valid_s1(sbt_be_op_valid_s1 & {OPS{sbt_be_go_s1}}),
+      .op_lane_s1(sbt_be_op_lane_s1),
+      .op_valid_s4(sbt_be_op_valid_s4),
+      .op_value_s4(sbt_be_op_value_s4),
+      .op_length_s4(sbt_be_op_length_s4),
+      .op_form_s4(sbt_be_op_form_s4)
   );
 
   sbt_jtc u_jtc (
@@ -292,68 +366,14 @@ module sbt_backend (
       .be_clear(fabric_reset),
       .be_advance(sbt_be_advance),
       .cfg_jtc_code(sbt_be_jtc_code),
-      .lane_valid_s1(sbt_be_lane_valid_s1),
-      .lane_lookup_s1(sbt_be_lane_lookup_s1),
-      .lane_clear_s1(sbt_be_lane_clear_s1),
-      .lane_target_s1(sbt_be_lane_target_s1),
-      .pass_clear_s1(sbt_be_pass_clear_s1 && sbt_be_valid_s1),
-      .lane_hit_s3(sbt_be_lane_hit_s3),
-      .lane_index_s3(sbt_be_lane_index_s3)
+      .op_valid_s1(sbt_be_op_valid_s1 & {OPS{sbt_be_go_s1}}),
+      .op_lookup_s1(sbt_be_op_lookup_s1),
+      .op_clear_s1(sbt_be_op_clear_s1),
+      .op_target_s1(sbt_be_op_target_s1),
+      .pass_clear_s1(sbt_be_pass_clear_s1 && sbt_be_go_s1),
+      .op_hit_s3(sbt_be_op_hit_s3),
+      .op_index_s3(sbt_be_op_index_s3)
   );
-
-  // S4 RESULTS BY OP
-  // Earlier passes of an entry park their results here until the last
-  // pass arrives.
-  reg [SBT_ADDR_W-1:0] sbt_be_park_value[0:SBT_BE_OPS-1];
-  reg [SBT_BE_ALEN_W-1:0] sbt_be_park_length[0:SBT_BE_OPS-1];
-  reg [SBT_BE_OPS-1:0] sbt_be_park_form;
-  reg [SBT_BE_OPS-1:0] sbt_be_park_hit;
-  reg [SBT_BE_JTC_IDX_W-1:0] sbt_be_park_index[0:SBT_BE_OPS-1];
-  reg [SBT_BE_OPS*SBT_ADDR_W-1:0] sbt_be_op_value_s4;
-  reg [SBT_BE_OPS*SBT_BE_ALEN_W-1:0] sbt_be_op_length_s4;
-  reg [SBT_BE_OPS-1:0] sbt_be_op_form_s4;
-  reg [SBT_BE_OPS-1:0] sbt_be_op_hit_s4;
-  reg [SBT_BE_OPS*SBT_BE_JTC_IDX_W-1:0] sbt_be_op_index_s4;
-  reg [SBT_LANES-1:0] sbt_be_slot_hit_s4;
-  reg [SBT_LANES*SBT_BE_JTC_IDX_W-1:0] sbt_be_slot_index_s4;
-  integer l;
-
-  always @(*) begin
-    for (o = 0; o < SBT_BE_OPS; o = o + 1) begin
-      sbt_be_op_value_s4[o*SBT_ADDR_W+:SBT_ADDR_W] = sbt_be_park_value[o];
-      sbt_be_op_length_s4[o*SBT_BE_ALEN_W+:SBT_BE_ALEN_W] = sbt_be_park_length[o];
-      sbt_be_op_form_s4[o] = sbt_be_park_form[o];
-      sbt_be_op_hit_s4[o] = sbt_be_park_hit[o];
-      sbt_be_op_index_s4[o*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W] = sbt_be_park_index[o];
-      for (l = 0; l < LW; l = l + 1) begin
-        if (sbt_be_lane_valid_s4[l] && sbt_be_lane_op_s4[l*SBT_BE_OP_W+:SBT_BE_OP_W] == o[SBT_BE_OP_W-1:0]) begin
-          sbt_be_op_value_s4[o*SBT_ADDR_W+:SBT_ADDR_W] = sbt_be_lane_value_s4[l*SBT_ADDR_W+:SBT_ADDR_W];
-          sbt_be_op_length_s4[o*SBT_BE_ALEN_W+:SBT_BE_ALEN_W] = sbt_be_lane_length_s4[l*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
-          sbt_be_op_form_s4[o] = sbt_be_lane_form_s4[l];
-          sbt_be_op_hit_s4[o] = sbt_be_lane_hit_s4[l];
-          sbt_be_op_index_s4[o*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W] =
-              sbt_be_lane_index_s4[l*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W];
-        end
-      end
-    end
-    for (s = 0; s < SBT_LANES; s = s + 1) begin
-      sbt_be_slot_hit_s4[s] = sbt_be_op_hit_s4[s*2+SBT_BE_OP_TARGET];
-      sbt_be_slot_index_s4[s*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W] =
-          sbt_be_op_index_s4[(s*2+SBT_BE_OP_TARGET)*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W];
-    end
-  end
-
-  always @(posedge clk_core) begin
-    if (sbt_be_advance && sbt_be_valid_s4) begin
-      for (o = 0; o < SBT_BE_OPS; o = o + 1) begin
-        sbt_be_park_value[o] <= sbt_be_op_value_s4[o*SBT_ADDR_W+:SBT_ADDR_W];
-        sbt_be_park_length[o] <= sbt_be_op_length_s4[o*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
-        sbt_be_park_form[o] <= sbt_be_op_form_s4[o];
-        sbt_be_park_hit[o] <= sbt_be_op_hit_s4[o];
-        sbt_be_park_index[o] <= sbt_be_op_index_s4[o*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W];
-      end
-    end
-  end
 
   // FORMER AND PACKER
   wire sbt_be_beat_valid;
@@ -372,15 +392,22 @@ module sbt_backend (
       .cfg_va_code(sbt_be_va_code),
       .cfg_bmap(sbt_be_bmap),
       .cfg_sync_config(sbt_be_sync_config),
-      .entry_load_s4(sbt_be_load_s4),
-      .entry_slots_s4(sbt_be_entry_s4[SBT_EV_LANES+:SLOTS_W]),
-      .entry_time_s4(sbt_be_entry_s4[SBT_EV_TIME+:SBT_TIME_W]),
-      .entry_flush_s4(sbt_be_entry_s4[SBT_EV_FLUSH]),
-      .op_value_s4(sbt_be_op_value_s4),
-      .op_length_s4(sbt_be_op_length_s4),
-      .op_form_s4(sbt_be_op_form_s4),
-      .slot_hit_s4(sbt_be_slot_hit_s4),
-      .slot_index_s4(sbt_be_slot_index_s4),
+      .pass_load(sbt_be_pass_load),
+      .pass_first(sbt_be_first_s4),
+      .pass_last(sbt_be_last_s4),
+      .pass_flush(sbt_be_flush_s4),
+      .pass_lanes(sbt_be_lanes_s4),
+      .pass_ctrl(sbt_be_ctrl_s4),
+      .pass_map(sbt_be_map_s4),
+      .pass_map_count(sbt_be_map_count_s4),
+      .pass_op_valid(sbt_be_op_valid_s4),
+      .pass_op_lane(sbt_be_op_lane_s4),
+      .pass_op_value(sbt_be_op_value_s4),
+      .pass_op_length(sbt_be_op_length_s4),
+      .pass_op_form(sbt_be_op_form_s4),
+      .pass_op_hit(sbt_be_op_hit_s4),
+      .pass_op_index(sbt_be_op_index_s4),
+      .pass_payload(sbt_be_payload_s4),
       .former_ready(sbt_be_former_ready),
       .beat_valid(sbt_be_beat_valid),
       .beat_data(sbt_be_beat_data),

@@ -1,4 +1,4 @@
-// Packet former turning the slots of one entry into packer beats.
+// Packet former turning the passes of an entry into packer beats.
 
 module sbt_former (
     clk_core,
@@ -7,15 +7,22 @@ module sbt_former (
     cfg_va_code,
     cfg_bmap,
     cfg_sync_config,
-    entry_load_s4,
-    entry_slots_s4,
-    entry_time_s4,
-    entry_flush_s4,
-    op_value_s4,
-    op_length_s4,
-    op_form_s4,
-    slot_hit_s4,
-    slot_index_s4,
+    pass_load,
+    pass_first,
+    pass_last,
+    pass_flush,
+    pass_lanes,
+    pass_ctrl,
+    pass_map,
+    pass_map_count,
+    pass_op_valid,
+    pass_op_lane,
+    pass_op_value,
+    pass_op_length,
+    pass_op_form,
+    pass_op_hit,
+    pass_op_index,
+    pass_payload,
     former_ready,
     beat_valid,
     beat_data,
@@ -38,15 +45,22 @@ module sbt_former (
   input wire [1:0] cfg_va_code;
   input wire [SBT_MAP_CNT_W-1:0] cfg_bmap;
   input wire [SBT_BE_CFG_W-1:0] cfg_sync_config;
-  input wire entry_load_s4;
-  input wire [SBT_LANES*SBT_LN_W-1:0] entry_slots_s4;
-  input wire [SBT_TIME_W-1:0] entry_time_s4;
-  input wire entry_flush_s4;
-  input wire [SBT_BE_OPS*SBT_ADDR_W-1:0] op_value_s4;
-  input wire [SBT_BE_OPS*SBT_BE_ALEN_W-1:0] op_length_s4;
-  input wire [SBT_BE_OPS-1:0] op_form_s4;
-  input wire [SBT_LANES-1:0] slot_hit_s4;
-  input wire [SBT_LANES*SBT_BE_JTC_IDX_W-1:0] slot_index_s4;
+  input wire pass_load;
+  input wire pass_first;
+  input wire pass_last;
+  input wire pass_flush;
+  input wire [SBT_LANES-1:0] pass_lanes;
+  input wire [SBT_LANES*SBT_ML_W-1:0] pass_ctrl;
+  input wire [SBT_MAP_W-1:0] pass_map;
+  input wire [SBT_BE_PCNT_W-1:0] pass_map_count;
+  input wire [SBT_BE_LANES-1:0] pass_op_valid;
+  input wire [SBT_BE_LANES*SBT_BE_LANE_IDX_W-1:0] pass_op_lane;
+  input wire [SBT_BE_LANES*SBT_ADDR_W-1:0] pass_op_value;
+  input wire [SBT_BE_LANES*SBT_BE_ALEN_W-1:0] pass_op_length;
+  input wire [SBT_BE_LANES-1:0] pass_op_form;
+  input wire [SBT_BE_LANES-1:0] pass_op_hit;
+  input wire [SBT_BE_LANES*SBT_BE_JTC_IDX_W-1:0] pass_op_index;
+  input wire [SBT_BP_W-1:0] pass_payload;
   output wire former_ready;
   output reg beat_valid;
   output reg [SBT_BE_BEAT_W-1:0] beat_data;
@@ -57,8 +71,14 @@ module sbt_former (
   output wire former_idle;
 
   localparam BAR_W = SBT_BE_BAR_BYTES * 8;
-  localparam TAIL_BYTES = SBT_BE_SYNC_FIXED - 1 + SBT_BE_ADDR_BYTES;  // config to timestamp
-  localparam TAIL_W = TAIL_BYTES * 8;
+  localparam TAIL_W = SBT_BE_TAIL_BYTES * 8;
+  localparam PIECE_W = SBT_BE_PIECE_BYTES * 8;
+  localparam PMAP_W = SBT_BE_PMAP_BYTES * 8;
+  localparam JCNT_W = SBT_BE_JCNT_BYTES * 8;
+  localparam TGT_W = SBT_BE_TGT_BYTES * 8;
+  localparam WIDE_W = (SBT_BE_MAP_BYTES - 1) * 8;  // first map packet past its header
+  localparam LATER_W = 4;  // bits a later map can hold
+  localparam LATER_CNT_W = 3;
   localparam ADDR39_W = (SBT_BE_VA39 + 7) / 8 * 8;  // full address field at VA 39
   localparam ADDR48_W = SBT_BE_VA48;
   localparam [SBT_BE_LEN_W-1:0] BEAT_LIMIT = SBT_BE_BEAT_BYTES;
@@ -72,7 +92,7 @@ module sbt_former (
     begin
       low_bytes = {SBT_ADDR_W{1'b0}};
       for (i = 0; i < SBT_BE_ADDR_BYTES; i = i + 1) begin
-        low_bytes[i*8+:8] = (i < length) ? value[i*8+:8] : 8'h00;
+        low_bytes[i*8+:8] = value[i*8+:8] & {8{i < length}};
       end
     end
   endfunction
@@ -85,324 +105,504 @@ module sbt_former (
     begin
       low_bits = {SBT_MAP_W{1'b0}};
       for (i = 0; i < SBT_MAP_W; i = i + 1) begin
-        low_bits[i] = (i < count) ? value[i] : 1'b0;
+        low_bits[i] = (i < count) && value[i];
       end
     end
   endfunction
 
-  // ADDRESS LENGTH
-  reg [SBT_BE_ALEN_W-1:0] sbt_former_abytes;
-
-  always @(*) begin
-    case (cfg_va_code)
-      SBT_VA_39: sbt_former_abytes = 4'd5;
-      SBT_VA_48: sbt_former_abytes = 4'd6;
-      default:   sbt_former_abytes = 4'd8;
-    endcase
-  end
-
-  // Sync contents from the config field to the timestamp
-  function [TAIL_W-1:0] sync_tail;
-    input [SBT_ADDR_W-1:0] address;
-    input [SBT_PRIV_W-1:0] priv;
-    input [SBT_CTX_W-1:0] context_id;
-    input [SBT_TIME_W-1:0] stamp;
-    input [SBT_BE_CFG_W-1:0] sync_config;
-    input [1:0] va_code;
-    begin
-      case (va_code)
-        SBT_VA_39:
-        sync_tail = {
-          {(SBT_ADDR_W - ADDR39_W) {1'b0}},
-          stamp,
-          context_id,
-          address[ADDR39_W-1:0],
-          6'b000000,
-          priv,
-          sync_config
-        };
-        SBT_VA_48:
-        sync_tail = {
-          {(SBT_ADDR_W - ADDR48_W) {1'b0}},
-          stamp,
-          context_id,
-          address[ADDR48_W-1:0],
-          6'b000000,
-          priv,
-          sync_config
-        };
-        default: sync_tail = {stamp, context_id, address, 6'b000000, priv, sync_config};
-      endcase
-    end
-  endfunction
-
-  // Explicit byte shifter for the tail of a TRAP
-  function [BAR_W-1:0] shift_bytes;
-    input [BAR_W-1:0] value;
-    input [SBT_BE_ALEN_W-1:0] amount;
+  // Explicit byte shifter for the sync contents of a TRAP, by 0 to 7 bytes
+  function [BAR_W-1:0] shift_tail;
+    input [TAIL_W-1:0] value;
+    input [2:0] amount;
     reg [BAR_W-1:0] stage0;
     reg [BAR_W-1:0] stage1;
     begin
-      stage0 = amount[0] ? {value[BAR_W-9:0], 8'h00} : value;
-      stage1 = amount[1] ? {stage0[BAR_W-17:0], 16'h0000} : stage0;
-      stage0 = amount[2] ? {stage1[BAR_W-33:0], 32'h0} : stage1;
-      shift_bytes = amount[3] ? {stage0[BAR_W-65:0], 64'h0} : stage0;
+      stage0 = {{(BAR_W - TAIL_W - 24) {1'b0}}, value, 24'h000000};
+      stage1 = amount[0] ? {stage0[BAR_W-9:0], 8'h00} : stage0;
+      stage0 = amount[1] ? {stage1[BAR_W-17:0], 16'h0000} : stage1;
+      shift_tail = amount[2] ? {stage0[BAR_W-33:0], 32'h0} : stage0;
     end
   endfunction
 
   // Explicit byte shifter placing a whole packet in the beat
   function [SBT_BE_BEAT_W-1:0] place_bytes;
-    input [SBT_BE_BEAT_W-1:0] value;
+    input [PIECE_W-1:0] value;
     input [3:0] amount;
     reg [SBT_BE_BEAT_W-1:0] stage0;
     reg [SBT_BE_BEAT_W-1:0] stage1;
     begin
-      stage0 = amount[0] ? {value[SBT_BE_BEAT_W-9:0], 8'h00} : value;
-      stage1 = amount[1] ? {stage0[SBT_BE_BEAT_W-17:0], 16'h0000} : stage0;
-      stage0 = amount[2] ? {stage1[SBT_BE_BEAT_W-33:0], 32'h0} : stage1;
-      place_bytes = amount[3] ? {stage0[SBT_BE_BEAT_W-65:0], 64'h0} : stage0;
+      stage0 = {{(SBT_BE_BEAT_W - PIECE_W) {1'b0}}, value};
+      stage1 = amount[0] ? {stage0[SBT_BE_BEAT_W-9:0], 8'h00} : stage0;
+      stage0 = amount[1] ? {stage1[SBT_BE_BEAT_W-17:0], 16'h0000} : stage1;
+      stage1 = amount[2] ? {stage0[SBT_BE_BEAT_W-33:0], 32'h0} : stage0;
+      place_bytes = amount[3] ? {stage1[SBT_BE_BEAT_W-65:0], 64'h0} : stage1;
     end
   endfunction
 
-  // BUILD THE CANDIDATES
-  reg [SBT_BE_PMAP_BYTES*8-1:0] sbt_former_pmap_s4[0:SBT_LANES-1];
-  reg [SBT_BE_JCNT_BYTES*8-1:0] sbt_former_jcnt_s4[0:SBT_LANES-1];
-  reg [BAR_W-1:0] sbt_former_bar_s4[0:SBT_LANES-1];
-  reg [SBT_BE_MAP_BYTES*8-1:0] sbt_former_map_s4[0:SBT_LANES-1];
-  reg [SBT_BE_TGT_BYTES*8-1:0] sbt_former_tgt_s4[0:SBT_LANES-1];
-  reg [SBT_BE_PKTS*SBT_BE_LEN_W-1:0] sbt_former_len_s4;
-  reg [SBT_BE_PKTS-1:0] sbt_former_pvalid_s4;
-  reg [SBT_LANES-1:0] sbt_former_aligned_s4;
-  reg [SBT_BE_LEN_W-1:0] sbt_former_map_len;
-  reg [SBT_MAP_W-1:0] sbt_former_map_bits;
+  // LANE CONTROL
+  reg [SBT_LANES-1:0] sbt_former_bit_s4;
+  reg [SBT_LANES-1:0] sbt_former_value_s4;
+  reg [SBT_LANES-1:0] sbt_former_pflag_s4;
+  reg [SBT_LANES-1:0] sbt_former_mflag_s4;
+  reg [SBT_LANES-1:0] sbt_former_has_bar_s4;
+  reg [SBT_LANES-1:0] sbt_former_has_tgt_s4;
+  reg [SBT_LANES-1:0] sbt_former_indirect_s4;
+  reg [SBT_LANES-1:0] sbt_former_bar_hot_s4;  // first lane with a barrier
+  reg [2:0] sbt_former_bar_code_s4;
+  reg [SBT_BE_LANE_IDX_W-1:0] sbt_former_bar_lane_s4;
+  reg [SBT_ML_W-1:0] sbt_former_ctrl;
+  reg [2:0] sbt_former_code;
+  reg [1:0] sbt_former_tgt;
+  integer l;
+
+  always @(*) begin
+    sbt_former_bar_code_s4 = SBT_BAR_NONE;
+    sbt_former_bar_lane_s4 = {SBT_BE_LANE_IDX_W{1'b0}};
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_ctrl = pass_ctrl[l*SBT_ML_W+:SBT_ML_W];
+      sbt_former_code = sbt_former_ctrl[SBT_ML_BARRIER+:3];
+      sbt_former_tgt = sbt_former_ctrl[SBT_ML_TGT+:2];
+      sbt_former_bit_s4[l] = pass_lanes[l] && sbt_former_ctrl[SBT_ML_BIT];
+      sbt_former_value_s4[l] = sbt_former_ctrl[SBT_ML_VALUE];
+      sbt_former_mflag_s4[l] = pass_lanes[l] && sbt_former_ctrl[SBT_ML_MAP];
+      sbt_former_has_bar_s4[l] = pass_lanes[l] && (sbt_former_code != SBT_BAR_NONE);
+      sbt_former_has_tgt_s4[l] = pass_lanes[l] &&
+          (sbt_former_tgt == SBT_TGT_ADDR || sbt_former_tgt == SBT_TGT_INDIRECT);
+      sbt_former_indirect_s4[l] = sbt_former_tgt == SBT_TGT_INDIRECT;
+      sbt_former_bar_hot_s4[l] = sbt_former_has_bar_s4[l] &&
+          ((sbt_former_has_bar_s4 & ~({SBT_LANES{1'b1}} << l)) == {SBT_LANES{1'b0}});
+      sbt_former_pflag_s4[l] = sbt_former_bar_hot_s4[l] && sbt_former_ctrl[SBT_ML_PMAP];
+      if (sbt_former_bar_hot_s4[l]) begin
+        sbt_former_bar_code_s4 = sbt_former_code;
+        sbt_former_bar_lane_s4 = l[SBT_BE_LANE_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire sbt_former_has_barrier_s4 = |sbt_former_bar_hot_s4;
+  wire sbt_former_bar_op_s4 = sbt_former_bar_code_s4 == SBT_BAR_TRAP ||
+      sbt_former_bar_code_s4 == SBT_BAR_STOP || sbt_former_bar_code_s4 == SBT_BAR_OVF;
+
+  // OPS
+  // An op of the barrier lane carries the epc or the stop address. Any
+  // other op carries the target of its lane.
+  reg [SBT_BE_LANES-1:0] sbt_former_op_bar_s4;
+  reg [SBT_BE_LANES-1:0] sbt_former_op_tgt_s4;
+  reg [SBT_ADDR_W-1:0] sbt_former_op_bytes_s4[0:SBT_BE_LANES-1];
+  reg [SBT_BE_LANE_IDX_W-1:0] sbt_former_op_lane_s4[0:SBT_BE_LANES-1];
+  reg [SBT_BE_ALEN_W-1:0] sbt_former_op_len_s4[0:SBT_BE_LANES-1];
+  reg [SBT_ADDR_W-1:0] sbt_former_point_bytes_s4;
+  reg [SBT_BE_ALEN_W-1:0] sbt_former_point_len_s4;
+  reg sbt_former_point_form_s4;
+  integer j;
+
+  always @(*) begin
+    sbt_former_point_bytes_s4 = {SBT_ADDR_W{1'b0}};
+    sbt_former_point_len_s4   = {SBT_BE_ALEN_W{1'b0}};
+    sbt_former_point_form_s4  = 1'b0;
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      sbt_former_op_lane_s4[j] = pass_op_lane[j*SBT_BE_LANE_IDX_W+:SBT_BE_LANE_IDX_W];
+      sbt_former_op_len_s4[j] = pass_op_length[j*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
+      sbt_former_op_bytes_s4[j] =
+          low_bytes(pass_op_value[j*SBT_ADDR_W+:SBT_ADDR_W], sbt_former_op_len_s4[j]);
+      sbt_former_op_bar_s4[j] = pass_op_valid[j] && sbt_former_bar_op_s4 &&
+          (sbt_former_op_lane_s4[j] == sbt_former_bar_lane_s4);
+      sbt_former_op_tgt_s4[j] = pass_op_valid[j] && !sbt_former_op_bar_s4[j] &&
+          sbt_former_has_tgt_s4[sbt_former_op_lane_s4[j]];
+      if (sbt_former_op_bar_s4[j]) begin
+        sbt_former_point_bytes_s4 = sbt_former_point_bytes_s4 | sbt_former_op_bytes_s4[j];
+        sbt_former_point_len_s4   = sbt_former_point_len_s4 | sbt_former_op_len_s4[j];
+        sbt_former_point_form_s4  = sbt_former_point_form_s4 | pass_op_form[j];
+      end
+    end
+  end
+
+  // MAP STATE
+  // The first map packet of an entry holds the entry's map. A later one
+  // holds the bits added since the previous map packet, at most four.
+  reg sbt_former_map_sent_q;
+  reg [LATER_W-1:0] sbt_former_later_bits_q;
+  reg [LATER_CNT_W-1:0] sbt_former_later_cnt_q;
+
+  reg sbt_former_sent;
+  reg [LATER_W-1:0] sbt_former_bits;
+  reg [LATER_CNT_W-1:0] sbt_former_cnt;
+  reg sbt_former_pmap_first_s4;
+  reg [LATER_W-1:0] sbt_former_pmap_later_s4;
+  reg [LATER_CNT_W-1:0] sbt_former_pmap_cnt_s4;
+  reg [SBT_LANES-1:0] sbt_former_map_first_s4;
+  reg [SBT_LANES*LATER_W-1:0] sbt_former_map_later_s4;
+
+  always @(*) begin
+    sbt_former_sent = !pass_first && sbt_former_map_sent_q;
+    sbt_former_bits = pass_first ? {LATER_W{1'b0}} : sbt_former_later_bits_q;
+    sbt_former_cnt = pass_first ? {LATER_CNT_W{1'b0}} : sbt_former_later_cnt_q;
+    sbt_former_pmap_first_s4 = 1'b0;
+    sbt_former_pmap_later_s4 = {LATER_W{1'b0}};
+    sbt_former_pmap_cnt_s4 = {LATER_CNT_W{1'b0}};
+    sbt_former_map_first_s4 = {SBT_LANES{1'b0}};
+    sbt_former_map_later_s4 = {(SBT_LANES * LATER_W) {1'b0}};
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      if (sbt_former_pflag_s4[l]) begin
+        sbt_former_pmap_first_s4 = !sbt_former_sent;
+        sbt_former_pmap_later_s4 = sbt_former_bits;
+        sbt_former_pmap_cnt_s4 = sbt_former_cnt;
+        sbt_former_sent = 1'b1;
+        sbt_former_bits = {LATER_W{1'b0}};
+        sbt_former_cnt = {LATER_CNT_W{1'b0}};
+      end
+
+      if (sbt_former_bit_s4[l]) begin
+        sbt_former_bits = sbt_former_bits |
+            ({{(LATER_W - 1) {1'b0}}, sbt_former_value_s4[l]} << sbt_former_cnt[1:0]);
+        sbt_former_cnt = sbt_former_cnt + 3'd1;
+      end
+
+      if (sbt_former_mflag_s4[l]) begin
+        sbt_former_map_first_s4[l] = !sbt_former_sent;
+        sbt_former_map_later_s4[l*LATER_W+:LATER_W] = sbt_former_bits;
+        sbt_former_sent = 1'b1;
+        sbt_former_bits = {LATER_W{1'b0}};
+        sbt_former_cnt = {LATER_CNT_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_former_map_sent_q   <= 1'b0;
+      sbt_former_later_bits_q <= {LATER_W{1'b0}};
+      sbt_former_later_cnt_q  <= {LATER_CNT_W{1'b0}};
+    end else if (be_clear) begin
+      sbt_former_map_sent_q   <= 1'b0;
+      sbt_former_later_bits_q <= {LATER_W{1'b0}};
+      sbt_former_later_cnt_q  <= {LATER_CNT_W{1'b0}};
+    end else if (pass_load) begin
+      sbt_former_map_sent_q   <= sbt_former_sent;
+      sbt_former_later_bits_q <= sbt_former_bits;
+      sbt_former_later_cnt_q  <= sbt_former_cnt;
+    end
+  end
+
+  // MAP PACKETS
   // A partial map holds at most 31 bits, so its top bit is never sent.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [SBT_MAP_W-1:0] sbt_former_pmap_bits;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [SBT_LN_W-1:0] sbt_former_slot;
-  reg [SBT_ADDR_W-1:0] sbt_former_point_value;
-  reg [SBT_BE_ALEN_W-1:0] sbt_former_point_len;
-  reg [SBT_ADDR_W-1:0] sbt_former_target_value;
-  reg [SBT_BE_ALEN_W-1:0] sbt_former_target_len;
-  reg [4:0] sbt_former_pmap_count;
-  reg [2:0] sbt_former_barrier;
-  reg [3:0] sbt_former_reason;
-  reg [1:0] sbt_former_tgt;
-  reg [SBT_JCNT_W-1:0] sbt_former_jcnt;
-  reg [TAIL_W-1:0] sbt_former_tail;
-  reg [BAR_W-1:0] sbt_former_trap_tail;
-  reg [SBT_ADDR_W-1:0] sbt_former_point_bytes;
-  reg [3:0] sbt_former_point_head;  // length minus 1, then form
-  reg [SBT_CAUSE_W-1:0] sbt_former_cause;
-  integer s;
+  reg [SBT_BE_PCNT_W-1:0] sbt_former_pmap_count;
+  reg [SBT_BE_LEN_W-1:0] sbt_former_pmap_len_s4;
+  reg [SBT_MAP_W-1:0] sbt_former_map_bits;
+  reg [WIDE_W-1:0] sbt_former_wide_s4;
+  reg [LATER_W-1:0] sbt_former_pmap_nibble_s4;
+  reg [SBT_LANES*LATER_W-1:0] sbt_former_map_nibble_s4;
+  reg [SBT_BE_LEN_W-1:0] sbt_former_map_len;
 
   always @(*) begin
+    if (sbt_former_pmap_first_s4) begin
+      sbt_former_pmap_bits  = low_bits(pass_map, {1'b0, pass_map_count});
+      sbt_former_pmap_count = pass_map_count;
+    end else begin
+      sbt_former_pmap_bits  = {{(SBT_MAP_W - LATER_W) {1'b0}}, sbt_former_pmap_later_s4};
+      sbt_former_pmap_count = {2'b00, sbt_former_pmap_cnt_s4};
+    end
+    sbt_former_pmap_nibble_s4 = sbt_former_pmap_bits[3:0];
+    if (sbt_former_pmap_count <= 5'd7) sbt_former_pmap_len_s4 = 6'd2;
+    else if (sbt_former_pmap_count <= 5'd15) sbt_former_pmap_len_s4 = 6'd3;
+    else if (sbt_former_pmap_count <= 5'd23) sbt_former_pmap_len_s4 = 6'd4;
+    else sbt_former_pmap_len_s4 = 6'd5;
+
+    sbt_former_map_bits = low_bits(pass_map, cfg_bmap);
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_map_nibble_s4[l*LATER_W+:LATER_W] = sbt_former_map_first_s4[l] ?
+          sbt_former_map_bits[3:0] : sbt_former_map_later_s4[l*LATER_W+:LATER_W];
+    end
+
+    // A pass holds at most one first map packet, so one register takes
+    // the bytes past the header of either kind.
+    if (sbt_former_pmap_first_s4) begin
+      sbt_former_wide_s4 = {
+        sbt_former_pmap_bits[30:7], sbt_former_pmap_bits[6:4], sbt_former_pmap_count
+      };
+    end else begin
+      sbt_former_wide_s4 = {4'h0, sbt_former_map_bits[SBT_MAP_W-1:4]};
+    end
     if (cfg_bmap <= 6'd4) sbt_former_map_len = 6'd1;
     else if (cfg_bmap <= 6'd12) sbt_former_map_len = 6'd2;
     else if (cfg_bmap <= 6'd20) sbt_former_map_len = 6'd3;
     else if (cfg_bmap <= 6'd28) sbt_former_map_len = 6'd4;
     else sbt_former_map_len = 6'd5;
-
-    for (s = 0; s < SBT_LANES; s = s + 1) begin
-      sbt_former_slot = entry_slots_s4[s*SBT_LN_W+:SBT_LN_W];
-      sbt_former_pmap_count = sbt_former_slot[SBT_LN_PMAP_COUNT+:5];
-      sbt_former_barrier = sbt_former_slot[SBT_LN_BARRIER+:3];
-      sbt_former_reason = sbt_former_slot[SBT_LN_REASON+:4];
-      sbt_former_tgt = sbt_former_slot[SBT_LN_TGT+:2];
-      sbt_former_jcnt = sbt_former_slot[SBT_LN_JCNT+:SBT_JCNT_W];
-      sbt_former_point_value = op_value_s4[(s*2+SBT_BE_OP_POINT)*SBT_ADDR_W+:SBT_ADDR_W];
-      sbt_former_point_len = op_length_s4[(s*2+SBT_BE_OP_POINT)*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
-      sbt_former_target_value = op_value_s4[(s*2+SBT_BE_OP_TARGET)*SBT_ADDR_W+:SBT_ADDR_W];
-      sbt_former_target_len = op_length_s4[(s*2+SBT_BE_OP_TARGET)*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
-
-      // Partial map
-      sbt_former_pmap_bits =
-          low_bits(sbt_former_slot[SBT_LN_PMAP_BITS+:SBT_MAP_W], {1'b0, sbt_former_pmap_count});
-      sbt_former_pmap_s4[s] = {
-        sbt_former_pmap_bits[30:7],
-        sbt_former_pmap_bits[6:4],
-        sbt_former_pmap_count,
-        sbt_former_pmap_bits[3:0],
-        SBT_PKT_PMAP
-      };
-      if (sbt_former_pmap_count <= 5'd7)
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_PMAP)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd2;
-      else if (sbt_former_pmap_count <= 5'd15)
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_PMAP)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd3;
-      else if (sbt_former_pmap_count <= 5'd23)
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_PMAP)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd4;
-      else sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_PMAP)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd5;
-
-      // Jump count
-      if (sbt_former_jcnt != 16'd0 && sbt_former_jcnt <= SBT_BE_JCNT_SHORT) begin
-        sbt_former_jcnt_s4[s] = {16'h0000, sbt_former_jcnt[3:0], SBT_PKT_JCOUNT};
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_JCNT)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd1;
-      end else begin
-        sbt_former_jcnt_s4[s] = {sbt_former_jcnt, 4'h0, SBT_PKT_JCOUNT};
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_JCNT)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd3;
-      end
-
-      // Barrier
-      sbt_former_tail = sync_tail(
-        (sbt_former_barrier == SBT_BAR_TRAP) ? sbt_former_slot[SBT_LN_TARGET+:SBT_ADDR_W] :
-                                                 sbt_former_slot[SBT_LN_POINT+:SBT_ADDR_W],
-        sbt_former_slot[SBT_LN_PRIV+:SBT_PRIV_W],
-        sbt_former_slot[SBT_LN_CONTEXT+:SBT_CTX_W],
-        entry_time_s4,
-        cfg_sync_config,
-        cfg_va_code
-      );
-      sbt_former_cause = sbt_former_slot[SBT_LN_CAUSE+:SBT_CAUSE_W];
-      sbt_former_point_bytes = low_bytes(sbt_former_point_value, sbt_former_point_len);
-      sbt_former_point_head = {sbt_former_point_len[2:0] - 3'd1, op_form_s4[s*2+SBT_BE_OP_POINT]};
-      sbt_former_trap_tail = shift_bytes({{(BAR_W - TAIL_W - 16) {1'b0}}, sbt_former_tail,
-                                          16'h0000}, sbt_former_point_len);
-      sbt_former_aligned_s4[s] = 1'b0;
-      case (sbt_former_barrier)
-        SBT_BAR_SYNC: begin
-          sbt_former_bar_s4[s] = {
-            {(BAR_W - TAIL_W - 8) {1'b0}}, sbt_former_tail, sbt_former_reason, SBT_PKT_SYNC
-          };
-          sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_BAR)*SBT_BE_LEN_W+:SBT_BE_LEN_W] =
-              SBT_BE_SYNC_FIXED[SBT_BE_LEN_W-1:0] + {2'b00, sbt_former_abytes};
-          sbt_former_aligned_s4[s] = (sbt_former_reason >= SBT_REASON_ENABLE) && (sbt_former_reason <= SBT_REASON_RESTART);
-        end
-        SBT_BAR_TRAP: begin
-          sbt_former_bar_s4[s] = sbt_former_trap_tail |
-              {{(BAR_W - SBT_ADDR_W - 16) {1'b0}}, sbt_former_point_bytes, 1'b0, sbt_former_cause,
-               sbt_former_point_head, SBT_PKT_TRAP};
-          sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_BAR)*SBT_BE_LEN_W+:SBT_BE_LEN_W] =
-              SBT_BE_TRAP_FIXED[SBT_BE_LEN_W-1:0] + {2'b00, sbt_former_abytes} + {2'b00, sbt_former_point_len};
-        end
-        default: begin
-          sbt_former_bar_s4[s] = {
-            {(BAR_W - SBT_ADDR_W - 8) {1'b0}},
-            sbt_former_point_bytes,
-            sbt_former_point_head,
-            (sbt_former_barrier == SBT_BAR_OVF) ? SBT_PKT_OVF : SBT_PKT_STOP
-          };
-          sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_BAR)*SBT_BE_LEN_W+:SBT_BE_LEN_W] =
-              6'd1 + {2'b00, sbt_former_point_len};
-        end
-      endcase
-
-      // Full map
-      sbt_former_map_bits = low_bits(sbt_former_slot[SBT_LN_MAP_BITS+:SBT_MAP_W], cfg_bmap);
-      sbt_former_map_s4[s] = {4'h0, sbt_former_map_bits, SBT_PKT_MAP};
-      sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_MAP)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = sbt_former_map_len;
-
-      // Target, a cache hit or an address
-      if (sbt_former_tgt == SBT_TGT_INDIRECT && slot_hit_s4[s]) begin
-        sbt_former_tgt_s4[s] = {
-          64'h0, slot_index_s4[s*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W], SBT_PKT_JTC
-        };
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_TGT)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd1;
-      end else begin
-        sbt_former_tgt_s4[s] = {
-          low_bytes(sbt_former_target_value, sbt_former_target_len),
-          sbt_former_target_len[2:0] - 3'd1,
-          op_form_s4[s*2+SBT_BE_OP_TARGET],
-          SBT_PKT_ADDR
-        };
-        sbt_former_len_s4[(s*SBT_BE_KINDS+SBT_BE_KIND_TGT)*SBT_BE_LEN_W+:SBT_BE_LEN_W] = 6'd1 + {2'b00, sbt_former_target_len};
-      end
-
-      // Which candidates are sent
-      sbt_former_pvalid_s4[s*SBT_BE_KINDS+SBT_BE_KIND_PMAP] = sbt_former_slot[SBT_LN_VALID] && sbt_former_slot[SBT_LN_PMAP_VALID];
-      sbt_former_pvalid_s4[s*SBT_BE_KINDS+SBT_BE_KIND_JCNT] = sbt_former_slot[SBT_LN_VALID] && sbt_former_slot[SBT_LN_JCNT_VALID];
-      sbt_former_pvalid_s4[s*SBT_BE_KINDS+SBT_BE_KIND_BAR] = sbt_former_slot[SBT_LN_VALID] && (sbt_former_barrier != SBT_BAR_NONE);
-      sbt_former_pvalid_s4[s*SBT_BE_KINDS+SBT_BE_KIND_MAP] = sbt_former_slot[SBT_LN_VALID] && sbt_former_slot[SBT_LN_MAP_VALID];
-      sbt_former_pvalid_s4[s*SBT_BE_KINDS+SBT_BE_KIND_TGT] = sbt_former_slot[SBT_LN_VALID] &&
-          (sbt_former_tgt == SBT_TGT_ADDR || sbt_former_tgt == SBT_TGT_INDIRECT);
-    end
   end
 
-  // Order of each candidate, counted per slot to keep the adder chain short
-  reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_base_s4[0:SBT_LANES];
-  reg [SBT_BE_PKTS*SBT_BE_PKT_IDX_W-1:0] sbt_former_order_s4;
-  reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_within;
-  integer k;
+  // JUMP COUNT
+  wire [SBT_JCNT_W-1:0] sbt_former_jcnt = pass_payload[SBT_BP_JCNT+:SBT_JCNT_W];
+  wire sbt_former_jshort = sbt_former_jcnt <= SBT_BE_JCNT_SHORT;
+  wire [JCNT_W-1:0] sbt_former_jcnt_s4 = sbt_former_jshort ?
+      {16'h0000, sbt_former_jcnt[3:0], SBT_PKT_JCOUNT} : {sbt_former_jcnt, 4'h0, SBT_PKT_JCOUNT};
+  wire [SBT_BE_LEN_W-1:0] sbt_former_jcnt_len_s4 = sbt_former_jshort ? 6'd1 : 6'd3;
+
+  // BARRIER
+  wire [SBT_ADDR_W-1:0] sbt_former_address = pass_payload[SBT_BP_ADDR+:SBT_ADDR_W];
+  wire [SBT_TIME_W-1:0] sbt_former_stamp = pass_payload[SBT_BP_TIME+:SBT_TIME_W];
+  wire [SBT_CTX_W-1:0] sbt_former_context = pass_payload[SBT_BP_CONTEXT+:SBT_CTX_W];
+  wire [SBT_CAUSE_W-1:0] sbt_former_cause = pass_payload[SBT_BP_CAUSE+:SBT_CAUSE_W];
+  wire [3:0] sbt_former_reason = pass_payload[SBT_BP_REASON+:4];
+  wire [SBT_PRIV_W-1:0] sbt_former_priv = pass_payload[SBT_BP_PRIV+:SBT_PRIV_W];
+  reg [SBT_BE_LEN_W-1:0] sbt_former_abytes;
+  reg [TAIL_W-1:0] sbt_former_tail;
+  reg [BAR_W-1:0] sbt_former_bar_s4;
+  reg [SBT_BE_LEN_W-1:0] sbt_former_bar_len_s4;
+  reg sbt_former_aligned_s4;
+  wire [3:0] sbt_former_point_head = {
+    sbt_former_point_len_s4[2:0] - 3'd1, sbt_former_point_form_s4
+  };
+
+  // Sync contents from the config field to the timestamp
+  always @(*) begin
+    case (cfg_va_code)
+      SBT_VA_39: begin
+        sbt_former_abytes = 6'd5;
+        sbt_former_tail = {
+          {(TAIL_W - SBT_TIME_W - SBT_CTX_W - ADDR39_W - 24) {1'b0}},
+          sbt_former_stamp,
+          sbt_former_context,
+          sbt_former_address[ADDR39_W-1:0],
+          6'b000000,
+          sbt_former_priv,
+          cfg_sync_config
+        };
+      end
+      SBT_VA_48: begin
+        sbt_former_abytes = 6'd6;
+        sbt_former_tail = {
+          {(TAIL_W - SBT_TIME_W - SBT_CTX_W - ADDR48_W - 24) {1'b0}},
+          sbt_former_stamp,
+          sbt_former_context,
+          sbt_former_address[ADDR48_W-1:0],
+          6'b000000,
+          sbt_former_priv,
+          cfg_sync_config
+        };
+      end
+      default: begin
+        sbt_former_abytes = 6'd8;
+        sbt_former_tail = {
+          sbt_former_stamp,
+          sbt_former_context,
+          sbt_former_address,
+          6'b000000,
+          sbt_former_priv,
+          cfg_sync_config
+        };
+      end
+    endcase
+  end
 
   always @(*) begin
-    sbt_former_base_s4[0] = {SBT_BE_PKT_IDX_W{1'b0}};
-    for (s = 0; s < SBT_LANES; s = s + 1) begin
-      sbt_former_within = {SBT_BE_PKT_IDX_W{1'b0}};
-      for (k = 0; k < SBT_BE_KINDS; k = k + 1) begin
-        sbt_former_order_s4[(s*SBT_BE_KINDS+k)*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] = sbt_former_base_s4[s] + sbt_former_within;
-        sbt_former_within = sbt_former_within + {4'd0, sbt_former_pvalid_s4[s*SBT_BE_KINDS+k]};
+    sbt_former_aligned_s4 = 1'b0;
+    case (sbt_former_bar_code_s4)
+      SBT_BAR_SYNC: begin
+        sbt_former_bar_s4 = {
+          {(BAR_W - TAIL_W - 8) {1'b0}}, sbt_former_tail, sbt_former_reason, SBT_PKT_SYNC
+        };
+        sbt_former_bar_len_s4 = SBT_BE_SYNC_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_abytes;
+        sbt_former_aligned_s4 = (sbt_former_reason >= SBT_REASON_ENABLE) &&
+            (sbt_former_reason <= SBT_REASON_RESTART);
       end
-      sbt_former_base_s4[s+1] = sbt_former_base_s4[s] + sbt_former_within;
+      SBT_BAR_TRAP: begin
+        sbt_former_bar_s4 = shift_tail(sbt_former_tail, sbt_former_point_len_s4[2:0] - 3'd1) |
+            {{(BAR_W - SBT_ADDR_W - 16) {1'b0}}, sbt_former_point_bytes_s4, 1'b0, sbt_former_cause,
+             sbt_former_point_head, SBT_PKT_TRAP};
+        sbt_former_bar_len_s4 = SBT_BE_TRAP_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_abytes +
+            {2'b00, sbt_former_point_len_s4};
+      end
+      default: begin
+        sbt_former_bar_s4 = {
+          {(BAR_W - SBT_ADDR_W - 8) {1'b0}},
+          sbt_former_point_bytes_s4,
+          sbt_former_point_head,
+          (sbt_former_bar_code_s4 == SBT_BAR_OVF) ? SBT_PKT_OVF : SBT_PKT_STOP
+        };
+        sbt_former_bar_len_s4 = 6'd1 + {2'b00, sbt_former_point_len_s4};
+      end
+    endcase
+  end
+
+  // TARGETS
+  reg [TGT_W-1:0] sbt_former_tgt_s4[0:SBT_BE_LANES-1];
+  reg [SBT_BE_LEN_W-1:0] sbt_former_tgt_len_s4[0:SBT_BE_LANES-1];
+
+  always @(*) begin
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      if (sbt_former_indirect_s4[sbt_former_op_lane_s4[j]] && pass_op_hit[j]) begin
+        sbt_former_tgt_s4[j] = {
+          64'h0, pass_op_index[j*SBT_BE_JTC_IDX_W+:SBT_BE_JTC_IDX_W], SBT_PKT_JTC
+        };
+        sbt_former_tgt_len_s4[j] = 6'd1;
+      end else begin
+        sbt_former_tgt_s4[j] = {
+          sbt_former_op_bytes_s4[j],
+          sbt_former_op_len_s4[j][2:0] - 3'd1,
+          pass_op_form[j],
+          SBT_PKT_ADDR
+        };
+        sbt_former_tgt_len_s4[j] = 6'd1 + {2'b00, sbt_former_op_len_s4[j]};
+      end
     end
   end
 
-  // ENTRY HELD FOR THE FORMER
+  // ORDER OF THE CANDIDATES
+  // A lane sends its PMAP, JCOUNT and barrier, then its MAP, then its
+  // target, and the lanes go in order.
+  wire sbt_former_pvalid_s4 = |sbt_former_pflag_s4;
+  wire sbt_former_jvalid_s4 = sbt_former_has_barrier_s4 && (sbt_former_jcnt != {SBT_JCNT_W{1'b0}});
+  reg [SBT_LANES-1:0] sbt_former_tgt_here;
+  reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_front[0:SBT_LANES-1];  // barrier packets ahead of the MAP
+  reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_base[0:SBT_LANES];
+  reg [SBT_BE_CANDS-1:0] sbt_former_cvalid_s4;
+  reg [SBT_BE_CANDS*SBT_BE_PKT_IDX_W-1:0] sbt_former_rank_s4;
+  reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_bar_base;
+
+  always @(*) begin
+    sbt_former_tgt_here = {SBT_LANES{1'b0}};
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      if (sbt_former_op_tgt_s4[j]) sbt_former_tgt_here[sbt_former_op_lane_s4[j]] = 1'b1;
+    end
+
+    sbt_former_base[0]  = {SBT_BE_PKT_IDX_W{1'b0}};
+    sbt_former_bar_base = {SBT_BE_PKT_IDX_W{1'b0}};
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_front[l] = sbt_former_bar_hot_s4[l] ?
+          4'd1 + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_pvalid_s4} + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_jvalid_s4} : 4'd0;
+      sbt_former_base[l+1] = sbt_former_base[l] + sbt_former_front[l] +
+          {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_mflag_s4[l]} + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_tgt_here[l]};
+      if (sbt_former_bar_hot_s4[l]) sbt_former_bar_base = sbt_former_base[l];
+    end
+
+    sbt_former_cvalid_s4[SBT_BE_CAND_PMAP] = sbt_former_pvalid_s4;
+    sbt_former_cvalid_s4[SBT_BE_CAND_JCNT] = sbt_former_jvalid_s4;
+    sbt_former_cvalid_s4[SBT_BE_CAND_BAR] = sbt_former_has_barrier_s4;
+    sbt_former_rank_s4[SBT_BE_CAND_PMAP*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] = sbt_former_bar_base;
+    sbt_former_rank_s4[SBT_BE_CAND_JCNT*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] =
+        sbt_former_bar_base + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_pvalid_s4};
+    sbt_former_rank_s4[SBT_BE_CAND_BAR*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] =
+        sbt_former_bar_base + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_pvalid_s4} + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_jvalid_s4};
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_cvalid_s4[SBT_BE_CAND_MAP+l] = sbt_former_mflag_s4[l];
+      sbt_former_rank_s4[(SBT_BE_CAND_MAP+l)*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] =
+          sbt_former_base[l] + sbt_former_front[l];
+    end
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      sbt_former_cvalid_s4[SBT_BE_CAND_TGT+j] = sbt_former_op_tgt_s4[j];
+      sbt_former_rank_s4[(SBT_BE_CAND_TGT+j)*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] =
+          sbt_former_base[{1'b0, sbt_former_op_lane_s4[j]}] + sbt_former_front[sbt_former_op_lane_s4[j]] +
+          {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_mflag_s4[sbt_former_op_lane_s4[j]]};
+    end
+  end
+
+  reg [SBT_BE_LEN_W-1:0] sbt_former_len_s4[0:SBT_BE_CANDS-1];
+
+  always @(*) begin
+    sbt_former_len_s4[SBT_BE_CAND_PMAP] = sbt_former_pmap_len_s4;
+    sbt_former_len_s4[SBT_BE_CAND_JCNT] = sbt_former_jcnt_len_s4;
+    sbt_former_len_s4[SBT_BE_CAND_BAR]  = sbt_former_bar_len_s4;
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_len_s4[SBT_BE_CAND_MAP+l] = sbt_former_map_len;
+    end
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      sbt_former_len_s4[SBT_BE_CAND_TGT+j] = sbt_former_tgt_len_s4[j];
+    end
+  end
+
+  // PASS HELD FOR THE FORMER
   reg sbt_former_valid_s5;
   reg sbt_former_flush_s5;
-  reg [SBT_BE_PKTS-1:0] sbt_former_pvalid_s5;
-  reg [SBT_BE_PKTS*SBT_BE_LEN_W-1:0] sbt_former_len_s5;
-  reg [SBT_BE_PKTS*SBT_BE_PKT_IDX_W-1:0] sbt_former_order_s5;
   reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_total_s5;
-  reg [SBT_LANES-1:0] sbt_former_aligned_s5;
-  reg [SBT_BE_PMAP_BYTES*8-1:0] sbt_former_pmap_s5[0:SBT_LANES-1];
-  reg [SBT_BE_JCNT_BYTES*8-1:0] sbt_former_jcnt_s5[0:SBT_LANES-1];
-  reg [BAR_W-1:0] sbt_former_bar_s5[0:SBT_LANES-1];
-  reg [SBT_BE_MAP_BYTES*8-1:0] sbt_former_map_s5[0:SBT_LANES-1];
-  reg [SBT_BE_TGT_BYTES*8-1:0] sbt_former_tgt_s5[0:SBT_LANES-1];
+  reg [SBT_BE_CANDS-1:0] sbt_former_cvalid_s5;
+  reg [SBT_BE_CANDS*SBT_BE_PKT_IDX_W-1:0] sbt_former_rank_s5;
+  reg [SBT_BE_LEN_W-1:0] sbt_former_len_s5[0:SBT_BE_CANDS-1];
+  reg sbt_former_aligned_s5;
+  reg sbt_former_pmap_first_s5;
+  reg [LATER_W-1:0] sbt_former_pmap_nibble_s5;
+  reg [LATER_CNT_W-1:0] sbt_former_pmap_cnt_s5;  // bits of a later PMAP
+  reg [JCNT_W-1:0] sbt_former_jcnt_s5;
+  reg [BAR_W-1:0] sbt_former_bar_s5;
+  reg [WIDE_W-1:0] sbt_former_wide_s5;
+  reg [SBT_LANES-1:0] sbt_former_map_first_s5;
+  reg [SBT_LANES*LATER_W-1:0] sbt_former_map_nibble_s5;
+  reg [TGT_W-1:0] sbt_former_tgt_s5[0:SBT_BE_LANES-1];
 
   // Next packet in order and the slice of it already sent
   reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_next_q;
   reg [1:0] sbt_former_slice_q;
 
   // PICK UP TO THREE PACKETS
-  reg [SBT_BE_PKTS-1:0] sbt_former_pick[0:SBT_BE_PIECES-1];
+  // Every packet but a SYNC or TRAP fits in a piece, so only the head
+  // takes the wide barrier window.
+  reg [SBT_BE_CANDS-1:0] sbt_former_pick[0:SBT_BE_PIECES-1];
   reg [SBT_BE_LEN_W-1:0] sbt_former_plen[0:SBT_BE_PIECES-1];
   reg [SBT_BE_PIECES-1:0] sbt_former_palign;
-  reg [BAR_W-1:0] sbt_former_head;
-  reg [SBT_BE_BEAT_W-1:0] sbt_former_piece[1:SBT_BE_PIECES-1];
-  reg [BAR_W-1:0] sbt_former_cand;
+  reg [PIECE_W-1:0] sbt_former_piece[0:SBT_BE_PIECES-1];
+  reg [SBT_BE_BEAT_W-1:0] sbt_former_head;
+  reg [SBT_BE_BEAT_W-1:0] sbt_former_bar_window;
   reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_want;
+  reg sbt_former_wide_pick;
+  reg sbt_former_later_pick;
+  reg [7:0] sbt_former_map_byte;
   integer p;
   integer c;
 
   always @(*) begin
-    sbt_former_head   = {BAR_W{1'b0}};
-    sbt_former_palign = {SBT_BE_PIECES{1'b0}};
+    case (sbt_former_slice_q)
+      2'd1: sbt_former_bar_window = sbt_former_bar_s5[SBT_BE_BEAT_W+:SBT_BE_BEAT_W];
+      2'd2:
+      sbt_former_bar_window = {
+        {(SBT_BE_BEAT_W * 3 - BAR_W) {1'b0}}, sbt_former_bar_s5[BAR_W-1:SBT_BE_BEAT_W*2]
+      };
+      default: sbt_former_bar_window = sbt_former_bar_s5[SBT_BE_BEAT_W-1:0];
+    endcase
+
     for (p = 0; p < SBT_BE_PIECES; p = p + 1) begin
       sbt_former_want = sbt_former_next_q + p[SBT_BE_PKT_IDX_W-1:0];
       sbt_former_plen[p] = {SBT_BE_LEN_W{1'b0}};
-      if (p > 0) sbt_former_piece[p] = {SBT_BE_BEAT_W{1'b0}};
-      for (c = 0; c < SBT_BE_PKTS; c = c + 1) begin
-        sbt_former_pick[p][c] = sbt_former_pvalid_s5[c] &&
-            (sbt_former_order_s5[c*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] == sbt_former_want);
-        case (c % SBT_BE_KINDS)
-          SBT_BE_KIND_PMAP:
-          sbt_former_cand = {
-            {(BAR_W - SBT_BE_PMAP_BYTES * 8) {1'b0}}, sbt_former_pmap_s5[c/SBT_BE_KINDS]
-          };
-          SBT_BE_KIND_JCNT:
-          sbt_former_cand = {
-            {(BAR_W - SBT_BE_JCNT_BYTES * 8) {1'b0}}, sbt_former_jcnt_s5[c/SBT_BE_KINDS]
-          };
-          SBT_BE_KIND_BAR: sbt_former_cand = sbt_former_bar_s5[c/SBT_BE_KINDS];
-          SBT_BE_KIND_MAP:
-          sbt_former_cand = {
-            {(BAR_W - SBT_BE_MAP_BYTES * 8) {1'b0}}, sbt_former_map_s5[c/SBT_BE_KINDS]
-          };
-          default:
-          sbt_former_cand = {
-            {(BAR_W - SBT_BE_TGT_BYTES * 8) {1'b0}}, sbt_former_tgt_s5[c/SBT_BE_KINDS]
-          };
-        endcase
-        if (sbt_former_pick[p][c]) begin
-          sbt_former_plen[p] = sbt_former_plen[p] | sbt_former_len_s5[c*SBT_BE_LEN_W+:SBT_BE_LEN_W];
-          if (p == 0) sbt_former_head = sbt_former_head | sbt_former_cand;
-          else sbt_former_piece[p] = sbt_former_piece[p] | sbt_former_cand[SBT_BE_BEAT_W-1:0];
-          if (c % SBT_BE_KINDS == SBT_BE_KIND_BAR && sbt_former_aligned_s5[c/SBT_BE_KINDS]) begin
-            sbt_former_palign[p] = 1'b1;
-          end
-        end
+      for (c = 0; c < SBT_BE_CANDS; c = c + 1) begin
+        sbt_former_pick[p][c] = sbt_former_cvalid_s5[c] &&
+            (sbt_former_rank_s5[c*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] == sbt_former_want);
+        sbt_former_plen[p] = sbt_former_plen[p] | (sbt_former_len_s5[c] & {SBT_BE_LEN_W{sbt_former_pick[p][c]}});
+      end
+      sbt_former_palign[p] = sbt_former_pick[p][SBT_BE_CAND_BAR] && sbt_former_aligned_s5;
+
+      // Map packets
+      sbt_former_wide_pick = (sbt_former_pick[p][SBT_BE_CAND_PMAP] && sbt_former_pmap_first_s5) ||
+          ((sbt_former_pick[p][SBT_BE_CAND_MAP+:SBT_LANES] & sbt_former_map_first_s5) != {SBT_LANES{1'b0}});
+      sbt_former_later_pick = sbt_former_pick[p][SBT_BE_CAND_PMAP] && !sbt_former_pmap_first_s5;
+      sbt_former_map_byte = {sbt_former_pmap_nibble_s5, SBT_PKT_PMAP} & {8{sbt_former_pick[p][SBT_BE_CAND_PMAP]}};
+      for (c = 0; c < SBT_LANES; c = c + 1) begin
+        sbt_former_map_byte = sbt_former_map_byte |
+            ({sbt_former_map_nibble_s5[c*LATER_W+:LATER_W], SBT_PKT_MAP} & {8{sbt_former_pick[p][SBT_BE_CAND_MAP+c]}});
+      end
+      sbt_former_piece[p] = {
+        {(PIECE_W - PMAP_W) {1'b0}},
+        sbt_former_wide_s5 & {WIDE_W{sbt_former_wide_pick}},
+        sbt_former_map_byte
+      };
+      sbt_former_piece[p][15:8] = sbt_former_piece[p][15:8] |
+          ({{(8 - LATER_CNT_W) {1'b0}}, sbt_former_pmap_cnt_s5} & {8{sbt_former_later_pick}});
+
+      // Jump count, targets and a short barrier
+      sbt_former_piece[p] = sbt_former_piece[p] |
+          ({{(PIECE_W - JCNT_W) {1'b0}}, sbt_former_jcnt_s5} & {PIECE_W{sbt_former_pick[p][SBT_BE_CAND_JCNT]}});
+      for (c = 0; c < SBT_BE_LANES; c = c + 1) begin
+        sbt_former_piece[p] = sbt_former_piece[p] |
+            (sbt_former_tgt_s5[c] & {PIECE_W{sbt_former_pick[p][SBT_BE_CAND_TGT+c]}});
+      end
+      if (p > 0) begin
+        sbt_former_piece[p] = sbt_former_piece[p] |
+            (sbt_former_bar_s5[PIECE_W-1:0] & {PIECE_W{sbt_former_pick[p][SBT_BE_CAND_BAR]}});
       end
     end
+
+    sbt_former_head = {{(SBT_BE_BEAT_W - PIECE_W) {1'b0}}, sbt_former_piece[0]} |
+        (sbt_former_bar_window & {SBT_BE_BEAT_W{sbt_former_pick[0][SBT_BE_CAND_BAR]}});
   end
 
   reg sbt_former_skid_valid;
@@ -423,42 +623,43 @@ module sbt_former (
   wire sbt_former_fit1 = sbt_former_have0 && sbt_former_done0 && sbt_former_have1 && !sbt_former_palign[1] &&
       (sbt_former_end1 <= BEAT_LIMIT);
   wire sbt_former_fit2 = sbt_former_fit1 && sbt_former_have2 && !sbt_former_palign[2] && (sbt_former_end2 <= BEAT_LIMIT);
-  wire [SBT_BE_PKT_IDX_W-1:0] sbt_former_next = sbt_former_next_q + {4'd0, sbt_former_have0 && sbt_former_done0} +
-      {4'd0, sbt_former_fit1} + {4'd0, sbt_former_fit2};
-  wire sbt_former_finish = sbt_former_next == sbt_former_total_s5;
+  wire [SBT_BE_PKT_IDX_W-1:0] sbt_former_next = sbt_former_next_q + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_have0 && sbt_former_done0} +
+      {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_fit1} + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_fit2};
+  wire [SBT_BE_PKT_IDX_W:0] sbt_former_after = {1'b0, sbt_former_next_q} + 5'd3;
+
+  // The pass ends in this beat when every packet in the three-packet window
+  // goes out and nothing lies past it. This keeps the adder of the next
+  // index off the path to former_ready.
+  wire sbt_former_finish = (!sbt_former_have0 || sbt_former_done0) && (!sbt_former_have1 || sbt_former_fit1) &&
+      (!sbt_former_have2 || sbt_former_fit2) && ({1'b0, sbt_former_total_s5} <= sbt_former_after);
   wire sbt_former_emit = sbt_former_have0 || (sbt_former_finish && sbt_former_flush_s5);
   wire sbt_former_step = sbt_former_valid_s5 && (!sbt_former_emit || !sbt_former_skid_valid);
 
   // BEAT DATA
-  reg [SBT_BE_BEAT_W-1:0] sbt_former_slice;
-  wire [SBT_BE_BEAT_W-1:0] sbt_former_place1;
-  wire [SBT_BE_BEAT_W-1:0] sbt_former_place2;
-
-  always @(*) begin
-    case (sbt_former_slice_q)
-      2'd1: sbt_former_slice = sbt_former_head[SBT_BE_BEAT_W+:SBT_BE_BEAT_W];
-      2'd2:
-      sbt_former_slice = {
-        {(SBT_BE_BEAT_W * 3 - BAR_W) {1'b0}}, sbt_former_head[BAR_W-1:SBT_BE_BEAT_W*2]
-      };
-      default: sbt_former_slice = sbt_former_head[SBT_BE_BEAT_W-1:0];
-    endcase
-  end
-
-  assign sbt_former_place1 = place_bytes(sbt_former_piece[1], sbt_former_rest0[3:0]);
-  assign sbt_former_place2 = place_bytes(sbt_former_piece[2], sbt_former_end1[3:0]);
+  wire [SBT_BE_BEAT_W-1:0] sbt_former_place1 = place_bytes(
+      sbt_former_piece[1], sbt_former_rest0[3:0]
+  );
+  wire [SBT_BE_BEAT_W-1:0] sbt_former_place2 = place_bytes(
+      sbt_former_piece[2], sbt_former_end1[3:0]
+  );
 
   wire [BEAT_INFO_W-1:0] sbt_former_beat = {
-    sbt_former_slice | (sbt_former_fit1 ? sbt_former_place1 : {SBT_BE_BEAT_W{1'b0}}) |
+    sbt_former_head | (sbt_former_fit1 ? sbt_former_place1 : {SBT_BE_BEAT_W{1'b0}}) |
         (sbt_former_fit2 ? sbt_former_place2 : {SBT_BE_BEAT_W{1'b0}}),
     sbt_former_take0 +
         (sbt_former_fit1 ? sbt_former_plen[1][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}) +
         (sbt_former_fit2 ? sbt_former_plen[2][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}),
-    sbt_former_have0 && sbt_former_palign[0] && (sbt_former_slice_q == 2'd0),
+    sbt_former_palign[0] && (sbt_former_slice_q == 2'd0),
     sbt_former_finish && sbt_former_flush_s5
   };
 
   // REGISTERS
+  // A pass with no packet and no flush is taken and dropped in the same
+  // edge, so it costs the former no cycle.
+  wire [SBT_BE_PKT_IDX_W-1:0] sbt_former_total_s4 = sbt_former_base[SBT_LANES];
+  wire sbt_former_flush_s4 = pass_flush && pass_last;
+  wire sbt_former_busy_s4 = (sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}}) || sbt_former_flush_s4;
+
   assign former_ready = !sbt_former_valid_s5 || (sbt_former_step && sbt_former_finish);
   assign former_idle  = !sbt_former_valid_s5 && !beat_valid && !sbt_former_skid_valid;
 
@@ -472,8 +673,8 @@ module sbt_former (
       sbt_former_next_q   <= {SBT_BE_PKT_IDX_W{1'b0}};
       sbt_former_slice_q  <= 2'd0;
     end else begin
-      if (entry_load_s4) begin
-        sbt_former_valid_s5 <= 1'b1;
+      if (pass_load) begin
+        sbt_former_valid_s5 <= sbt_former_busy_s4;
         sbt_former_next_q   <= {SBT_BE_PKT_IDX_W{1'b0}};
         sbt_former_slice_q  <= 2'd0;
       end else if (sbt_former_step) begin
@@ -490,20 +691,29 @@ module sbt_former (
     end
   end
 
+  // The pass registers follow former_ready rather than pass_load, to keep
+  // the back end's load decision off their enables. They are read only
+  // while a loaded pass is valid.
   always @(posedge clk_core) begin
-    if (entry_load_s4) begin
-      sbt_former_flush_s5 <= entry_flush_s4;
-      sbt_former_pvalid_s5 <= sbt_former_pvalid_s4;
-      sbt_former_len_s5 <= sbt_former_len_s4;
-      sbt_former_order_s5 <= sbt_former_order_s4;
-      sbt_former_total_s5 <= sbt_former_base_s4[SBT_LANES];
+    if (former_ready) begin
+      sbt_former_flush_s5 <= sbt_former_flush_s4;
+      sbt_former_total_s5 <= sbt_former_total_s4;
+      sbt_former_cvalid_s5 <= sbt_former_cvalid_s4;
+      sbt_former_rank_s5 <= sbt_former_rank_s4;
       sbt_former_aligned_s5 <= sbt_former_aligned_s4;
-      for (s = 0; s < SBT_LANES; s = s + 1) begin
-        sbt_former_pmap_s5[s] <= sbt_former_pmap_s4[s];
-        sbt_former_jcnt_s5[s] <= sbt_former_jcnt_s4[s];
-        sbt_former_bar_s5[s]  <= sbt_former_bar_s4[s];
-        sbt_former_map_s5[s]  <= sbt_former_map_s4[s];
-        sbt_former_tgt_s5[s]  <= sbt_former_tgt_s4[s];
+      sbt_former_pmap_first_s5 <= sbt_former_pmap_first_s4;
+      sbt_former_pmap_nibble_s5 <= sbt_former_pmap_nibble_s4;
+      sbt_former_pmap_cnt_s5 <= sbt_former_pmap_cnt_s4;
+      sbt_former_jcnt_s5 <= sbt_former_jcnt_s4;
+      sbt_former_bar_s5 <= sbt_former_bar_s4;
+      sbt_former_wide_s5 <= sbt_former_wide_s4;
+      sbt_former_map_first_s5 <= sbt_former_map_first_s4;
+      sbt_former_map_nibble_s5 <= sbt_former_map_nibble_s4;
+      for (c = 0; c < SBT_BE_CANDS; c = c + 1) begin
+        sbt_former_len_s5[c] <= sbt_former_len_s4[c];
+      end
+      for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+        sbt_former_tgt_s5[j] <= sbt_former_tgt_s4[j];
       end
     end
   end

@@ -6,13 +6,13 @@ module sbt_jtc (
     be_clear,
     be_advance,
     cfg_jtc_code,
-    lane_valid_s1,
-    lane_lookup_s1,
-    lane_clear_s1,
-    lane_target_s1,
+    op_valid_s1,
+    op_lookup_s1,
+    op_clear_s1,
+    op_target_s1,
     pass_clear_s1,
-    lane_hit_s3,
-    lane_index_s3
+    op_hit_s3,
+    op_index_s3
 );
 
   // Shared include files declare more constants than one module uses.
@@ -26,13 +26,13 @@ module sbt_jtc (
   input wire be_clear;
   input wire be_advance;
   input wire [1:0] cfg_jtc_code;
-  input wire [SBT_BE_LANES-1:0] lane_valid_s1;
-  input wire [SBT_BE_LANES-1:0] lane_lookup_s1;  // indirect target of the lane's op
-  input wire [SBT_BE_LANES-1:0] lane_clear_s1;  // SYNC or TRAP ahead of the lane's op
-  input wire [SBT_BE_LANES*SBT_ADDR_W-1:0] lane_target_s1;
+  input wire [SBT_BE_LANES-1:0] op_valid_s1;
+  input wire [SBT_BE_LANES-1:0] op_lookup_s1;  // indirect target, a lookup
+  input wire [SBT_BE_LANES-1:0] op_clear_s1;  // SYNC or TRAP just ahead of the op
+  input wire [SBT_BE_LANES*SBT_ADDR_W-1:0] op_target_s1;
   input wire pass_clear_s1;  // SYNC or TRAP after the last op of the pass
-  output reg [SBT_BE_LANES-1:0] lane_hit_s3;
-  output reg [SBT_BE_LANES*SBT_BE_JTC_IDX_W-1:0] lane_index_s3;
+  output reg [SBT_BE_LANES-1:0] op_hit_s3;
+  output reg [SBT_BE_LANES*SBT_BE_JTC_IDX_W-1:0] op_index_s3;
 
   localparam N = SBT_BE_JTC_ENTRIES;
   localparam IW = SBT_BE_JTC_IDX_W;
@@ -52,7 +52,7 @@ module sbt_jtc (
   reg [SBT_ADDR_W-1:0] sbt_jtc_entry_q[0:N-1];
   reg [N-1:0] sbt_jtc_valid_q;
   reg [IW-1:0] sbt_jtc_ptr_q;
-  reg [SBT_BE_LANES-1:0] sbt_jtc_prev_write_q;  // last pass inserted, by lane
+  reg [SBT_BE_LANES-1:0] sbt_jtc_prev_write_q;  // previous pass inserted, by op
   reg [SBT_BE_LANES*IW-1:0] sbt_jtc_prev_index_q;
 
   reg [IW-1:0] sbt_jtc_size_mask;
@@ -89,10 +89,10 @@ module sbt_jtc (
   always @(*) begin
     for (l = 0; l < SBT_BE_LANES; l = l + 1) begin
       for (e = 0; e < N; e = e + 1) begin
-        sbt_jtc_eq_entry_s1[l][e] = lane_target_s1[l*SBT_ADDR_W+:SBT_ADDR_W] == sbt_jtc_entry_q[e];
+        sbt_jtc_eq_entry_s1[l][e] = op_target_s1[l*SBT_ADDR_W+:SBT_ADDR_W] == sbt_jtc_entry_q[e];
       end
       for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
-        sbt_jtc_eq_prev_s1[l][j] = lane_target_s1[l*SBT_ADDR_W+:SBT_ADDR_W] == sbt_jtc_target_s2[j*SBT_ADDR_W+:SBT_ADDR_W];
+        sbt_jtc_eq_prev_s1[l][j] = op_target_s1[l*SBT_ADDR_W+:SBT_ADDR_W] == sbt_jtc_target_s2[j*SBT_ADDR_W+:SBT_ADDR_W];
       end
     end
   end
@@ -105,17 +105,17 @@ module sbt_jtc (
       sbt_jtc_valid_s2 <= {SBT_BE_LANES{1'b0}};
       sbt_jtc_pass_clear_s2 <= 1'b0;
     end else if (be_advance) begin
-      sbt_jtc_valid_s2 <= lane_valid_s1;
+      sbt_jtc_valid_s2 <= op_valid_s1;
       sbt_jtc_pass_clear_s2 <= pass_clear_s1;
     end
   end
 
   always @(posedge clk_core) begin
     if (be_advance) begin
-      sbt_jtc_lookup_s2 <= lane_lookup_s1;
-      sbt_jtc_clear_s2 <= lane_clear_s1;
-      sbt_jtc_target_s2 <= lane_target_s1;
-      sbt_jtc_eq_pair_s2 <= lane_target_s1[SBT_ADDR_W+:SBT_ADDR_W] == lane_target_s1[0+:SBT_ADDR_W];
+      sbt_jtc_lookup_s2  <= op_lookup_s1;
+      sbt_jtc_clear_s2   <= op_clear_s1;
+      sbt_jtc_target_s2  <= op_target_s1;
+      sbt_jtc_eq_pair_s2 <= op_target_s1[SBT_ADDR_W+:SBT_ADDR_W] == op_target_s1[0+:SBT_ADDR_W];
       for (l = 0; l < SBT_BE_LANES; l = l + 1) begin
         sbt_jtc_eq_entry_s2[l] <= sbt_jtc_eq_entry_s1[l];
         sbt_jtc_eq_prev_s2[l]  <= sbt_jtc_eq_prev_s1[l];
@@ -185,26 +185,26 @@ module sbt_jtc (
       sbt_jtc_ptr_q <= {IW{1'b0}};
       sbt_jtc_prev_write_q <= {SBT_BE_LANES{1'b0}};
       sbt_jtc_prev_index_q <= {SBT_BE_LANES * IW{1'b0}};
-      lane_hit_s3 <= {SBT_BE_LANES{1'b0}};
-      lane_index_s3 <= {SBT_BE_LANES * IW{1'b0}};
+      op_hit_s3 <= {SBT_BE_LANES{1'b0}};
+      op_index_s3 <= {SBT_BE_LANES * IW{1'b0}};
     end else if (be_clear) begin
       sbt_jtc_valid_q <= {N{1'b0}};
       sbt_jtc_ptr_q <= {IW{1'b0}};
       sbt_jtc_prev_write_q <= {SBT_BE_LANES{1'b0}};
       sbt_jtc_prev_index_q <= {SBT_BE_LANES * IW{1'b0}};
-      lane_hit_s3 <= {SBT_BE_LANES{1'b0}};
-      lane_index_s3 <= {SBT_BE_LANES * IW{1'b0}};
+      op_hit_s3 <= {SBT_BE_LANES{1'b0}};
+      op_index_s3 <= {SBT_BE_LANES * IW{1'b0}};
     end else if (be_advance) begin
       sbt_jtc_valid_q <= sbt_jtc_valid_next;
       sbt_jtc_ptr_q <= sbt_jtc_ptr_next;
       sbt_jtc_prev_write_q <= sbt_jtc_insert_s2;
       sbt_jtc_prev_index_q <= sbt_jtc_slot_s2;
-      lane_hit_s3 <= sbt_jtc_hit_s2;
-      lane_index_s3 <= sbt_jtc_index_s2;
+      op_hit_s3 <= sbt_jtc_hit_s2;
+      op_index_s3 <= sbt_jtc_index_s2;
     end
   end
 
-  // Lane 1 is written last, so it wins when a clear put both on slot 0.
+  // Op 1 is written last, so it wins when a clear put both on slot 0.
   always @(posedge clk_core) begin
     if (be_advance && !be_clear) begin
       for (l = 0; l < SBT_BE_LANES; l = l + 1) begin

@@ -19,18 +19,19 @@ module tb_sbt_addr;
   logic be_clear = 1'b0;
   logic be_advance = 1'b0;
   logic [1:0] cfg_va_code = 2'd3;
-  logic [SLOTS-1:0] slot_valid_s1 = '0;
-  logic [SLOTS*3-1:0] slot_barrier_s1 = '0;
-  logic [SLOTS*2-1:0] slot_tgt_s1 = '0;
-  logic [SLOTS*64-1:0] slot_target_s1 = '0;
-  logic [SLOTS*64-1:0] slot_point_s1 = '0;
-  logic [LANES-1:0] lane_valid_s1 = '0;
-  logic [LANES*3-1:0] lane_op_s1 = '0;
-  logic entry_done_s1 = 1'b0;
-  wire [LANES-1:0] lane_valid_s4;
-  wire [LANES*64-1:0] lane_value_s4;
-  wire [LANES*4-1:0] lane_length_s4;
-  wire [LANES-1:0] lane_form_s4;
+  logic pass_valid_s1 = 1'b0;
+  logic [SLOTS-1:0] pass_lanes_s1 = '0;
+  logic [SLOTS*3-1:0] lane_barrier_s1 = '0;
+  logic [SLOTS*2-1:0] lane_tgt_s1 = '0;
+  logic [SLOTS-1:0] lane_tsel_s1 = '0;
+  logic [2*64-1:0] slot_target_s1 = '0;
+  logic [63:0] barrier_addr_s1 = '0;
+  logic [LANES-1:0] op_valid_s1 = '0;
+  logic [LANES*2-1:0] op_lane_s1 = '0;
+  wire [LANES-1:0] op_valid_s4;
+  wire [LANES*64-1:0] op_value_s4;
+  wire [LANES*4-1:0] op_length_s4;
+  wire [LANES-1:0] op_form_s4;
 
   always #1 clk_core = ~clk_core;
 
@@ -40,18 +41,19 @@ module tb_sbt_addr;
       .be_clear(be_clear),
       .be_advance(be_advance),
       .cfg_va_code(cfg_va_code),
-      .slot_valid_s1(slot_valid_s1),
-      .slot_barrier_s1(slot_barrier_s1),
-      .slot_tgt_s1(slot_tgt_s1),
+      .pass_valid_s1(pass_valid_s1),
+      .pass_lanes_s1(pass_lanes_s1),
+      .lane_barrier_s1(lane_barrier_s1),
+      .lane_tgt_s1(lane_tgt_s1),
+      .lane_tsel_s1(lane_tsel_s1),
       .slot_target_s1(slot_target_s1),
-      .slot_point_s1(slot_point_s1),
-      .lane_valid_s1(lane_valid_s1),
-      .lane_op_s1(lane_op_s1),
-      .entry_done_s1(entry_done_s1),
-      .lane_valid_s4(lane_valid_s4),
-      .lane_value_s4(lane_value_s4),
-      .lane_length_s4(lane_length_s4),
-      .lane_form_s4(lane_form_s4)
+      .barrier_addr_s1(barrier_addr_s1),
+      .op_valid_s1(op_valid_s1),
+      .op_lane_s1(op_lane_s1),
+      .op_valid_s4(op_valid_s4),
+      .op_value_s4(op_value_s4),
+      .op_length_s4(op_length_s4),
+      .op_form_s4(op_form_s4)
   );
 
   // REFERENCE
@@ -110,27 +112,36 @@ module tb_sbt_addr;
     return result;
   endfunction
 
-  // One entry in program order, results queued in op order
+  // One entry in program order, results queued in op order. A lane with
+  // a TRAP, STOP or OVF has no target, and a TRAP's handler sits in the
+  // target slot TSEL.
   typedef struct {
-    bit valid[SLOTS];
     logic [2:0] barrier[SLOTS];
     logic [1:0] tgt[SLOTS];
-    logic [63:0] target[SLOTS];
-    logic [63:0] point[SLOTS];
+    bit tsel[SLOTS];
+    logic [63:0] point[SLOTS];  // barrier address of the lane
+    logic [63:0] target[2];
   } entry_t;
+
+  function automatic bit is_point(input logic [2:0] barrier);
+    return barrier == BAR_TRAP || barrier == BAR_STOP || barrier == BAR_OVF;
+  endfunction
+
+  function automatic bit compresses(input entry_t entry, input int s);
+    return is_point(entry.barrier[s]) || entry.tgt[s] == TGT_ADDR || entry.tgt[s] == TGT_INDIRECT;
+  endfunction
 
   function automatic void reference_entry(input entry_t entry, input int bits);
     for (int s = 0; s < SLOTS; s++) begin
-      if (!entry.valid[s]) continue;
+      logic [63:0] target = entry.target[entry.tsel[s]];
       if (entry.barrier[s] == BAR_SYNC) ref_reference = entry.point[s];
-      if (entry.barrier[s] == BAR_TRAP || entry.barrier[s] == BAR_STOP || entry.barrier[s] == BAR_OVF) begin
+      if (is_point(entry.barrier[s]))
         expect_q.push_back(compress(entry.point[s], ref_reference, bits));
+      if (entry.barrier[s] == BAR_TRAP) ref_reference = target;
+      if (!is_point(entry.barrier[s]) && entry.tgt[s] != TGT_NONE) begin
+        if (entry.tgt[s] != TGT_REF) expect_q.push_back(compress(target, ref_reference, bits));
+        ref_reference = target;
       end
-      if (entry.barrier[s] == BAR_TRAP) ref_reference = entry.target[s];
-      if (entry.tgt[s] == TGT_ADDR || entry.tgt[s] == TGT_INDIRECT) begin
-        expect_q.push_back(compress(entry.target[s], ref_reference, bits));
-      end
-      if (entry.tgt[s] != TGT_NONE) ref_reference = entry.target[s];
     end
   endfunction
 
@@ -138,17 +149,17 @@ module tb_sbt_addr;
   always @(posedge clk_core) begin
     if (rst_core_n && be_advance && !be_clear) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_valid_s4[l]) begin
+        if (op_valid_s4[l]) begin
           result_t want;
           if (expect_q.size() == 0) begin
             $error("lane %0d result with nothing expected", l);
             errors++;
           end else begin
             want = expect_q.pop_front();
-            if (lane_value_s4[l*64+:64] !== want.value || lane_length_s4[l*4+:4] !== 4'(want.length) ||
-                lane_form_s4[l] !== want.form) begin
+            if (op_value_s4[l*64+:64] !== want.value || op_length_s4[l*4+:4] !== 4'(want.length) ||
+                op_form_s4[l] !== want.form) begin
               $error("lane %0d: got %h len %0d form %0b, expected %h len %0d form %0b", l,
-                     lane_value_s4[l*64+:64], lane_length_s4[l*4+:4], lane_form_s4[l], want.value,
+                     op_value_s4[l*64+:64], op_length_s4[l*4+:4], op_form_s4[l], want.value,
                      want.length, want.form);
               errors++;
             end
@@ -185,8 +196,9 @@ module tb_sbt_addr;
 
   function automatic entry_t random_entry(input int bits);
     entry_t entry;
+    entry.target[0] = near_address(bits);
+    entry.target[1] = near_address(bits);
     for (int s = 0; s < SLOTS; s++) begin
-      entry.valid[s] = $urandom_range(9) != 0;
       case ($urandom_range(
           9
       ))
@@ -196,9 +208,9 @@ module tb_sbt_addr;
         3: entry.barrier[s] = BAR_OVF;
         default: entry.barrier[s] = BAR_NONE;
       endcase
-      entry.tgt[s] = 2'($urandom_range(3));
+      entry.tgt[s]   = is_point(entry.barrier[s]) ? TGT_NONE : 2'($urandom_range(3));
+      entry.tsel[s]  = 1'($urandom);
       entry.point[s] = near_address(bits);
-      entry.target[s] = near_address(bits);
     end
     return entry;
   endfunction
@@ -214,39 +226,50 @@ module tb_sbt_addr;
     @(negedge clk_core);
   endtask
 
-  // Ops go out one or two a pass, as the back end may split them
+  // Passes take lanes in order, up to two compressions and one barrier,
+  // and sometimes stop short, as the back end may split them
   task automatic send_entry(input entry_t entry, input int bits);
-    int ops[$];
+    int start = 0;
     for (int s = 0; s < SLOTS; s++) begin
-      slot_valid_s1[s] = entry.valid[s];
-      slot_barrier_s1[s*3+:3] = entry.barrier[s];
-      slot_tgt_s1[s*2+:2] = entry.tgt[s];
-      slot_target_s1[s*64+:64] = entry.target[s];
-      slot_point_s1[s*64+:64] = entry.point[s];
-      if (entry.valid[s] && (entry.barrier[s] == BAR_TRAP || entry.barrier[s] == BAR_STOP || entry.barrier[s] == BAR_OVF))
-        ops.push_back(s * 2);
-      if (entry.valid[s] && (entry.tgt[s] == TGT_ADDR || entry.tgt[s] == TGT_INDIRECT))
-        ops.push_back(s * 2 + 1);
+      lane_barrier_s1[s*3+:3] = entry.barrier[s];
+      lane_tgt_s1[s*2+:2] = entry.tgt[s];
+      lane_tsel_s1[s] = entry.tsel[s];
     end
+    slot_target_s1 = {entry.target[1], entry.target[0]};
     reference_entry(entry, bits);
-    do begin
-      int lanes = (ops.size() >= 2 && $urandom_range(3) != 0) ? 2 : ops.size() >= 1 ? 1 : 0;
-      lane_valid_s1 = '0;
-      lane_op_s1 = 6'($urandom);
-      for (int l = 0; l < lanes; l++) begin
-        lane_valid_s1[l]   = 1'b1;
-        lane_op_s1[l*3+:3] = 3'(ops.pop_front());
+    while (start < SLOTS) begin
+      int ops = 0;
+      bit barrier = 1'b0;
+      pass_lanes_s1 = '0;
+      op_valid_s1 = '0;
+      op_lane_s1 = 4'($urandom);
+      barrier_addr_s1 = {$urandom, $urandom};
+      for (int s = start; s < SLOTS; s++) begin
+        if ((compresses(entry, s) && ops == 2) || (entry.barrier[s] != BAR_NONE && barrier)) break;
+        if (s > start && $urandom_range(4) == 0) break;
+        pass_lanes_s1[s] = 1'b1;
+        if (compresses(entry, s)) begin
+          op_valid_s1[ops] = 1'b1;
+          op_lane_s1[ops*2+:2] = 2'(s);
+          ops++;
+        end
+        if (entry.barrier[s] != BAR_NONE) begin
+          barrier = 1'b1;
+          barrier_addr_s1 = entry.point[s];
+        end
+        start = s + 1;
       end
-      entry_done_s1 = ops.size() == 0;
+      pass_valid_s1 = 1'b1;
       step();
-    end while (ops.size() != 0);
-    lane_valid_s1 = '0;
-    entry_done_s1 = 1'b0;
+    end
+    pass_valid_s1 = 1'b0;
+    pass_lanes_s1 = '0;
+    op_valid_s1   = '0;
   endtask
 
   task automatic flush_pipe();
-    lane_valid_s1 = '0;
-    entry_done_s1 = 1'b0;
+    pass_valid_s1 = 1'b0;
+    op_valid_s1   = '0;
     repeat (4) step();
     if (expect_q.size() != 0) begin
       $error("%0d results never came out", expect_q.size());
@@ -260,19 +283,17 @@ module tb_sbt_addr;
     int bits = va_bits(code);
     cfg_va_code = code;
     for (int s = 0; s < SLOTS; s++) begin
-      entry.valid[s] = 1'b0;
       entry.barrier[s] = BAR_NONE;
       entry.tgt[s] = TGT_NONE;
+      entry.tsel[s] = 1'b0;
       entry.point[s] = '0;
-      entry.target[s] = '0;
     end
-    entry.valid[0] = 1'b1;
+    entry.target[0] = '0;
+    entry.target[1] = canonical(to, bits);
     entry.barrier[0] = BAR_SYNC;
     entry.point[0] = canonical(from, bits);
-    entry.valid[1] = 1'b1;
     entry.tgt[1] = TGT_ADDR;
-    entry.target[1] = canonical(to, bits);
-    entry.valid[2] = 1'b1;
+    entry.tsel[1] = 1'b1;
     entry.barrier[2] = BAR_STOP;
     entry.point[2] = canonical(from, bits);
     send_entry(entry, bits);

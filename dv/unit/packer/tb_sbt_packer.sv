@@ -45,9 +45,9 @@ module tb_sbt_packer;
   // to a frame boundary ahead of an aligned beat and after a flush beat.
   byte unsigned expect_bytes[$];
   bit expect_entry[$];
-  int unsigned words_seen;
-  int unsigned errors;
-  int unsigned beats_sent;
+  int unsigned words_seen = 0;
+  int unsigned errors = 0;
+  int unsigned beats_sent = 0;
 
   function automatic void pad_frame();
     while (expect_bytes.size() % BEAT_BYTES != 0) begin
@@ -73,7 +73,8 @@ module tb_sbt_packer;
   always_comb fifo_free = 8'(FIFO_WORDS - fifo_level);
 
   always @(posedge clk_core) begin
-    if (fifo_wr_valid) begin
+    // Registers start from random values, so writes count only out of reset.
+    if (rst_core_n && fifo_wr_valid) begin
       if (fifo_free == 0) begin
         $error("write with a full FIFO");
         errors++;

@@ -10,14 +10,14 @@ UNIT_PACKER_SRC := dv/unit/packer/tb_sbt_packer.sv rtl/encoder/sbt_packer.v dv/s
 
 $(UNIT_PACKER_DIR)/tb_sbt_packer: $(UNIT_PACKER_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh
 	mkdir -p $(UNIT_PACKER_DIR)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include --top-module tb_sbt_packer \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -Irtl/include --top-module tb_sbt_packer \
 	  -Mdir $(UNIT_PACKER_DIR) -o tb_sbt_packer $(UNIT_PACKER_SRC) > $(UNIT_PACKER_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_PACKER_DIR)/build.log; exit 1; }
 
 # A seed passes only when it prints PASS and exits cleanly, so a crash or time-out fails.
 unit-packer: $(UNIT_PACKER_DIR)/tb_sbt_packer
 	@for seed in $(UNIT_PACKER_SEEDS); do \
-	  $(UNIT_PACKER_DIR)/tb_sbt_packer +seed=$$seed > $(UNIT_PACKER_DIR)/seed_$$seed.log 2>&1; \
+	  $(UNIT_PACKER_DIR)/tb_sbt_packer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $(UNIT_PACKER_DIR)/seed_$$seed.log 2>&1; \
 	  status=$$?; grep -h -E '^(PASS|FAIL)' $(UNIT_PACKER_DIR)/seed_$$seed.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(UNIT_PACKER_DIR)/seed_$$seed.log; then \
 	    grep -m 20 -E 'Error|FAIL|Assertion' $(UNIT_PACKER_DIR)/seed_$$seed.log; exit 1; fi; \

@@ -1,0 +1,29 @@
+BUILD_DIR ?= build
+VERILATOR ?= verilator
+JOBS ?= 2
+
+UNIT_BACKEND_DIR := $(BUILD_DIR)/unit/backend
+UNIT_BACKEND_SEEDS := 1 2 3
+UNIT_BACKEND_SRC := dv/unit/backend/tb_backend_pkg.sv dv/unit/backend/tb_former_recorder.sv \
+  dv/unit/backend/tb_sbt_backend.sv rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
+  rtl/encoder/sbt_packer.v dv/sva/sbt_backend_sva.sv
+
+.PHONY: unit-backend
+
+# The former is the testbench's own recorder, so the back end is checked
+# pass by pass against the reference rules.
+$(UNIT_BACKEND_DIR)/tb_sbt_backend: $(UNIT_BACKEND_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh \
+  rtl/include/sbt_regs.vh rtl/include/sbt_canonical.vh
+	mkdir -p $(UNIT_BACKEND_DIR)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -Irtl/include --top-module tb_sbt_backend \
+	  -Mdir $(UNIT_BACKEND_DIR) -o tb_sbt_backend $(UNIT_BACKEND_SRC) > $(UNIT_BACKEND_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(UNIT_BACKEND_DIR)/build.log; exit 1; }
+
+# A seed passes only when it prints PASS and exits cleanly, so a crash or time-out fails.
+unit-backend: $(UNIT_BACKEND_DIR)/tb_sbt_backend
+	@for seed in $(UNIT_BACKEND_SEEDS); do \
+	  $(UNIT_BACKEND_DIR)/tb_sbt_backend +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $(UNIT_BACKEND_DIR)/seed_$$seed.log 2>&1; \
+	  status=$$?; grep -h -E '^(PASS|FAIL)' $(UNIT_BACKEND_DIR)/seed_$$seed.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(UNIT_BACKEND_DIR)/seed_$$seed.log; then \
+	    grep -m 20 -E 'Error|FAIL|Assertion' $(UNIT_BACKEND_DIR)/seed_$$seed.log; exit 1; fi; \
+	done
