@@ -1,40 +1,80 @@
 Encoder microarchitecture
 =========================
 
-Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at the
-event queue. The front end (``sbt_frontend``) takes one group a cycle and
-never stalls. It holds the ingress with its credits, sync control, the
-branch map merger, the return stack, the jump counter and the packet
-counter, which together decide every packet count and sync point. The back
-end (``sbt_backend``) can stall. It holds the jump-target cache, the
-address compressor, the packet former and the byte packer, and it writes
-one 64-bit word a cycle into the hart's FIFO.
+Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at two
+queues.
+
+The front end (``sbt_frontend``) takes one group a cycle and never
+stalls. It holds the ingress, the filter, sync control, the branch map
+merger, the return stack, the jump counter and the packet counter, which
+together decide every packet count and sync point. A group is admitted or
+dropped in stage 4, after the filter has judged its blocks. The lane walk
+there starts from the trace state the last admitted group left, and its
+barriers are both the group's demand and what stages 5 to 7 write, so
+admission charges exactly what the queues receive. The periodic SYNC is
+placed in stage 5, one group after admission, so admission holds one
+barrier credit back and stage 5 takes it when the SYNC adds a payload.
+Lane 0's context is compared in stage 3 against the last context and
+against every lane of the group in stage 4, which keeps the 32-bit compare
+out of the admission loop. The address-range filter and the comparators
+belong in ``sbt_filter``, with their magnitude compares split over stages
+1 and 2 and their start, stop and trigger state in stage 3, which every
+presented group passes whether it is admitted or not. The front end
+writes one main entry for each group or marker that sends anything, and
+one barrier payload for each SYNC, TRAP, STOP and OVF packet.
+
+=====  ==========================  =========================================
+stage  unit                        work
+=====  ==========================  =========================================
+1      ``sbt_ingress``             records registered, low half of the
+                                   fall-through add
+2      ``sbt_ingress``,            high half of the fall-through add,
+       ``sbt_filter``              privilege filter
+3      ``sbt_filter``,             traced lanes, lane 0 context compares
+       ``sbt_sync``
+4      ``sbt_ingress``             lane walk, demand, admission, markers,
+                                   credits and stall
+5      ``sbt_sync``                periodic placement, barriers, return-stack
+                                   operations, sync points
+6      ``sbt_sync_count``,         jump counter, map fill, payload packing,
+       ``sbt_bmap``                target slots
+7      ``sbt_sync_count``          packet counter, main entry and payloads
+                                   written, unused main credit returned
+=====  ==========================  =========================================
+
+The back end (``sbt_backend``) can stall. It holds the jump-target cache,
+the address compressor, the packet former and the byte packer, and it
+writes one 64-bit word a cycle into the hart's FIFO.
 
 Encoder ports
 -------------
 
-==============  ====  =====  ================================================
-port            dir   width  description
-==============  ====  =====  ================================================
-clk_core        in    1      core clock
-rst_core_n      in    1      synchronized core-domain reset
-rt_*            in           the hart's four retire lanes, as at ``sbt_top``
-stall           out   1      stall request to the core
-trigger         out   1      comparator trigger, 0 in this build
-time_count      in    64     binary timebase from ``sbt_timebase``
-cfg_hart        in    29     HART_CFG of the hart, quasi-static
-cfg_sync_per    in    17     SYNC_PER, quasi-static
-cfg_stall_limit in    16     STALL_LIMIT, quasi-static
-cfg_ovf_space   in    8      OVF_SPACE, quasi-static
-hart_enable     in    1      CTRL.EN and HART_EN bit, synchronized
-fabric_reset    in    1      fabric domain in reset, synchronized
-fifo_free       in    8      free FIFO words seen by the write side, 0 to 128
-fifo_wr_valid   out   1      write one word
-fifo_wr_data    out   64     word, byte 0 first in stream order
-fifo_wr_entry   out   1      the word starts an entry-point frame
-enc_idle        out   1      nothing held, no open map and no jump count
-ovf_count_gray  out   32     OVF packets sent, gray coded, registered
-==============  ====  =====  ================================================
+================  ====  =====  =================================================
+port              dir   width  description
+================  ====  =====  =================================================
+clk_core          in    1      core clock
+rst_core_n        in    1      synchronized core-domain reset
+rt_*              in           the hart's four retire lanes, as at ``sbt_top``
+stall             out   1      stall request to the core
+trigger           out   1      comparator trigger, 0 in this build
+time_count        in    64     binary timebase from ``sbt_timebase``
+cfg_hart          in    29     HART_CFG of the hart, quasi-static
+cfg_sync_per      in    17     SYNC_PER, quasi-static
+cfg_stall_limit   in    16     STALL_LIMIT, quasi-static
+cfg_ovf_space     in    8      OVF_SPACE, quasi-static
+cfg_cmp_addr      in    256    CMP_ADDR0 to 3, comparator i in bits 64i+63:64i
+cfg_ctx_value     in    64     CMP_CTX0/1_VALUE, comparator j in bits 32j+31:32j
+cfg_ctx_mask      in    64     CMP_CTX0/1_MASK, laid out as cfg_ctx_value
+cfg_cmp_ctrl      in    16     CMP_CTRL of the hart
+hart_enable       in    1      CTRL.EN and HART_EN bit, synchronized
+fabric_reset      in    1      fabric domain in reset, synchronized
+fifo_free         in    8      free FIFO words seen by the write side, 0 to 128
+fifo_wr_valid     out   1      write one word
+fifo_wr_data      out   64     word, byte 0 first in stream order
+fifo_wr_entry     out   1      the word starts an entry-point frame
+enc_idle          out   1      nothing held, no open map and no jump count
+ovf_count_gray    out   32     OVF packets sent, gray coded, registered
+================  ====  =====  =================================================
 
 When a STOP is owed, ``enc_idle`` falls within 4 core cycles of
 ``hart_enable`` falling and stays low until the STOP and its padding are
@@ -46,47 +86,132 @@ hart is enabled. The encoder samples them in the cycle its
 its queues, maps and carries, holds ``stall`` low and ignores the retire
 lanes.
 
-Event queue entry
------------------
+Main entry
+----------
 
-The event queue holds 32 entries, which covers the front-end depth, the
-credit return, the stall latency and the 17-cycle backlog of the largest
-group (133 bytes written at 8 bytes a cycle). Each field is a separate array of 4,096 bits or less. An entry
-holds one group or one marker as four lane slots (``SBT_LN_*`` in
-``sbt_defs.vh``), the group's timestamp and a flush flag.
+A main entry describes one group or one marker in 206 bits. Per lane it
+holds only control. The addresses travel in two target slots, because the
+core retires at most two records with an uninferable target a cycle and a
+TRAP's handler is its record's target. The entry carries no timestamp and
+no per-lane map. Its one map field holds the first map packet (PMAP or
+MAP) of the entry, which is the only one that can hold bits of earlier
+groups. Every later map packet of the entry holds bits of this group only,
+and the back end rebuilds it from the lanes' ``BIT`` and ``VALUE``.
 
 ===========  =====  ========================================================
 field        bits   meaning
 ===========  =====  ========================================================
-VALID        1      the slot produces packets
-PMAP_VALID   1      write a PMAP before the barrier
-PMAP_COUNT   5      its bit count
-PMAP_BITS    32     its bits, bit 0 oldest
-JCNT_VALID   1      write a JCOUNT before the barrier
-JCNT         16     its count
+BIT          1      the lane adds one map bit (a conditional branch, or a
+                    return that met a non-empty return stack)
+VALUE        1      that bit
+PMAP         1      a PMAP goes before the lane's barrier
+MAP          1      a full map closes after the lane's bit
 BARRIER      3      none, SYNC, TRAP, STOP or OVF
-REASON       4      SYNC reason
-MAP_VALID    1      write a MAP after the slot's barrier
-MAP_BITS     32     its bits
-TGT          2      none, ADDR, indirect (cache lookup), reference only
-TARGET       64     target, or the handler of a TRAP
-POINT        64     SYNC address, TRAP epc, STOP or OVF address
-PRIV         2      SYNC or TRAP privilege
-CONTEXT      32     SYNC or TRAP context
-CAUSE        7      TRAP cause
+TGT          2      none, ADDR, INDIRECT (cache lookup), REF (reference only)
+TSEL         1      target slot of the lane's target, or of a TRAP's handler
 ===========  =====  ========================================================
 
-A slot writes, in order, the PMAP, the JCOUNT, PAD bytes to the next frame
-boundary when the barrier is an aligned SYNC, the barrier packet, the MAP
-and the target packet. The back end keeps the reference. A SYNC sets it to
-POINT, a TRAP sets it to TARGET after compressing POINT, and every slot
-with TGT other than none sets it to TARGET after compressing. A SYNC or a
-TRAP clears the jump-target cache. After the last slot of an entry with
-the flush flag set, the packer pads to the next frame boundary.
+After the four lanes (``SBT_ML_*`` in ``sbt_defs.vh``) come MAP (32 bits,
+bit 0 oldest), MAP_COUNT (5 bits, the bit count when the first map packet
+is a PMAP), TARGET0 and TARGET1 (64 bits each, canonical for the hart's VA)
+and FLUSH (``SBT_ME_*``). A lane writes, in order, the PMAP, the JCOUNT,
+PAD bytes to the next frame boundary when the barrier is an aligned SYNC,
+the barrier packet, the MAP and the target packet. After the last lane of
+an entry with FLUSH set, the packer pads to the next frame boundary. A
+marker uses lane 0 only. An entry with FLUSH and nothing else only pads.
 
-Addresses in an entry are already canonical for the hart's VA. A marker
-entry uses slot 0 only. Fields that a slot's packets do not use are don't
-care. A slot with TGT reference only has VALID set and only updates the
-reference. An entry with the flush flag and no valid slot only pads. The
-head entry is read combinationally, and the back end registers it when it
-pops.
+The front end writes an entry only when it sends a packet or moves the
+reference, so a group whose branches close no map takes no entry and its
+bits stay in the merger.
+
+Barrier payload
+---------------
+
+Each lane with a barrier writes one payload of 189 bits (``SBT_BP_*``), in
+program order. Up to four payloads are written in one cycle.
+
+===========  =====  ========================================================
+field        bits   meaning
+===========  =====  ========================================================
+ADDR         64     SYNC address, TRAP epc, STOP or OVF address, canonical
+TIME         64     timestamp of the group, for a SYNC or TRAP
+CONTEXT      32     context ID of the SYNC, or of the TRAP's handler
+JCNT         16     jump count of the JCOUNT ahead of the barrier, 0 for none
+CAUSE        7      TRAP cause and interrupt flag
+REASON       4      SYNC reason
+PRIV         2      privilege of the SYNC, or of the TRAP's handler
+===========  =====  ========================================================
+
+Queues
+------
+
+Both queues are built from ``fakeregfile_64x64`` register files behind the
+``sbt_ram_rf`` wrapper. The main queue (``sbt_evq``) holds 32 entries in
+four macros. The barrier queue (``sbt_bq``) holds 64 payloads in four
+banks of three macros. Payload number n of the stream goes to bank
+n mod 4, so the up to four payloads of one group go to four banks and each
+macro takes at most one write a cycle. Both queues present their head
+registered from the macros (show-ahead), so an entry can be read two
+cycles after it was written, and a pop takes effect at the clock edge.
+
+=============  ====  =====  =================================================
+port           dir   width  description
+=============  ====  =====  =================================================
+clear          in    1      empty the queue (fabric reset)
+push           in    1/3    write one entry (main), or 0 to 4 payloads
+push_entry     in    206    entry (main queue)
+push_data      in    756    payloads, first in the low bits (barrier queue)
+pop            in    1      remove the head, ignored when empty
+head_valid     out   1      head present
+head_entry     out   206    head entry (main queue)
+head_payload   out   189    head payload (barrier queue)
+take           out   1      a head was removed this cycle, a credit returns
+=============  ====  =====  =================================================
+
+The front end counts credits for both queues. A group is admitted only
+when both queues have credit for its whole demand, and each queue asserts
+that entries written never exceed credits charged.
+
+Back end
+--------
+
+The back end pops a main entry into its first stage and works through it
+in passes. A pass takes the lanes in program order, up to two compressions
+and at most one barrier payload, which it pops from the barrier queue. A
+lane has at most one compression: the address of a TRAP, STOP or OVF
+barrier, or an ADDR or INDIRECT target. A SYNC in the pass sets the
+reference to its address and clears the jump-target cache, a TRAP
+compresses its epc and then sets the reference to its handler, and every
+lane with a target sets the reference to it. The compressor takes two
+stages, and the cache compares one stage ahead of its insert loop and
+corrects with the previous pass's inserts.
+
+The former takes one pass at a time with ``pass_load``. Its inputs are
+registered at the end of the back end's fourth stage.
+
+===============  ====  =====  ===============================================
+port             dir   width  description
+===============  ====  =====  ===============================================
+pass_load        in    1      take the pass below, only when former_ready
+pass_first       in    1      first pass of its entry
+pass_last        in    1      last pass of its entry
+pass_flush       in    1      the entry has FLUSH (with pass_last)
+pass_lanes       in    4      lanes of the entry in this pass
+pass_ctrl        in    40     the entry's four lane controls
+pass_map         in    32     the entry's MAP field
+pass_map_count   in    5      the entry's MAP_COUNT field
+pass_op_valid    in    2      compression results present
+pass_op_lane     in    4      lane of each result
+pass_op_value    in    128    trimmed value of each result, low bytes
+pass_op_length   in    8      its length in bytes, 1 to 8
+pass_op_form     in    2      1 for XOR, 0 for delta
+pass_op_hit      in    2      the target hit the jump-target cache
+pass_op_index    in    8      its cache index
+pass_payload     in    189    the pass's barrier payload, ADDR replaced by
+                              the handler for a TRAP
+former_ready     out   1      the former takes a pass this cycle
+===============  ====  =====  ===============================================
+
+The former keeps its map state across the passes of one entry and writes
+at most three packets a cycle, one of them at most a barrier, in beats of
+up to 16 bytes to the packer.

@@ -1,4 +1,4 @@
-// Per-hart trace encoder, front end and back end split at the event queue.
+// Per-hart trace encoder, front end and back end split at the main and barrier queues.
 
 module sbt_encoder (
     clk_core,
@@ -20,6 +20,10 @@ module sbt_encoder (
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
+    cfg_cmp_addr,
+    cfg_ctx_value,
+    cfg_ctx_mask,
+    cfg_cmp_ctrl,
     hart_enable,
     fabric_reset,
     fifo_free,
@@ -34,6 +38,7 @@ module sbt_encoder (
   /* verilator lint_off UNUSEDPARAM */
   `include "sbt_defs.vh"
   `include "sbt_regs.vh"
+  `include "sbt_fab_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk_core;
@@ -55,6 +60,13 @@ module sbt_encoder (
   input wire [SBT_SYNC_PER_PACKETS_WIDTH-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_CYCLES_WIDTH-1:0] cfg_stall_limit;
   input wire [SBT_OVF_SPACE_WORDS_WIDTH-1:0] cfg_ovf_space;
+  // The front end's comparators take these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SBT_FAB_CMP_ADDR_N*SBT_ADDR_W-1:0] cfg_cmp_addr;
+  input wire [SBT_FAB_CMP_CTX_N*SBT_CTX_W-1:0] cfg_ctx_value;
+  input wire [SBT_FAB_CMP_CTX_N*SBT_CTX_W-1:0] cfg_ctx_mask;
+  input wire [SBT_FAB_CMP_CTRL_W-1:0] cfg_cmp_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_PTR_W:0] fifo_free;
@@ -64,10 +76,22 @@ module sbt_encoder (
   output wire enc_idle;
   output wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
 
-  wire sbt_enc_evq_valid;
-  wire [SBT_EV_W-1:0] sbt_enc_evq_entry;
-  wire sbt_enc_evq_pop;
+  // FRONT END TO QUEUES
+  wire sbt_enc_me_push;
+  wire [SBT_ME_W-1:0] sbt_enc_me_entry;
+  wire [SBT_BQ_PUSH_W-1:0] sbt_enc_bp_push;
+  wire [SBT_LANES*SBT_BP_W-1:0] sbt_enc_bp_data;
+  wire sbt_enc_evq_take;
+  wire sbt_enc_bq_take;
   wire sbt_enc_fe_idle;
+
+  // QUEUES TO BACK END
+  wire sbt_enc_evq_valid;
+  wire [SBT_ME_W-1:0] sbt_enc_evq_entry;
+  wire sbt_enc_evq_pop;
+  wire sbt_enc_bq_valid;
+  wire [SBT_BP_W-1:0] sbt_enc_bq_payload;
+  wire sbt_enc_bq_pop;
   wire sbt_enc_be_idle;
 
   sbt_frontend u_frontend (
@@ -93,11 +117,38 @@ module sbt_encoder (
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .fifo_free(fifo_free),
-      .evq_valid(sbt_enc_evq_valid),
-      .evq_entry(sbt_enc_evq_entry),
-      .evq_pop(sbt_enc_evq_pop),
+      .me_push(sbt_enc_me_push),
+      .me_entry(sbt_enc_me_entry),
+      .bp_push(sbt_enc_bp_push),
+      .bp_data(sbt_enc_bp_data),
+      .evq_take(sbt_enc_evq_take),
+      .bq_take(sbt_enc_bq_take),
       .fe_idle(sbt_enc_fe_idle),
       .ovf_count_gray(ovf_count_gray)
+  );
+
+  sbt_evq u_evq (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .clear     (fabric_reset),
+      .push      (sbt_enc_me_push),
+      .push_entry(sbt_enc_me_entry),
+      .pop       (sbt_enc_evq_pop),
+      .head_valid(sbt_enc_evq_valid),
+      .head_entry(sbt_enc_evq_entry),
+      .take      (sbt_enc_evq_take)
+  );
+
+  sbt_bq u_bq (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .clear       (fabric_reset),
+      .push        (sbt_enc_bp_push),
+      .push_data   (sbt_enc_bp_data),
+      .pop         (sbt_enc_bq_pop),
+      .head_valid  (sbt_enc_bq_valid),
+      .head_payload(sbt_enc_bq_payload),
+      .take        (sbt_enc_bq_take)
   );
 
   sbt_backend u_backend (
@@ -109,6 +160,9 @@ module sbt_encoder (
       .evq_valid(sbt_enc_evq_valid),
       .evq_entry(sbt_enc_evq_entry),
       .evq_pop(sbt_enc_evq_pop),
+      .bq_valid(sbt_enc_bq_valid),
+      .bq_payload(sbt_enc_bq_payload),
+      .bq_pop(sbt_enc_bq_pop),
       .fifo_free(fifo_free),
       .fifo_wr_valid(fifo_wr_valid),
       .fifo_wr_data(fifo_wr_data),
@@ -116,6 +170,8 @@ module sbt_encoder (
       .be_idle(sbt_enc_be_idle)
   );
 
-  assign enc_idle = sbt_enc_fe_idle && !sbt_enc_evq_valid && sbt_enc_be_idle;
+  // The front end counts both queues' credits, so it is idle only when
+  // every entry it wrote has been read.
+  assign enc_idle = sbt_enc_fe_idle && !sbt_enc_evq_valid && !sbt_enc_bq_valid && sbt_enc_be_idle;
 
 endmodule

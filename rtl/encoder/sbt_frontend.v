@@ -1,4 +1,4 @@
-// Encoder front end from the retire lanes to the event queue.
+// Encoder front end from the retire lanes to the main and barrier queues.
 
 module sbt_frontend (
     clk_core,
@@ -23,9 +23,12 @@ module sbt_frontend (
     hart_enable,
     fabric_reset,
     fifo_free,
-    evq_valid,
-    evq_entry,
-    evq_pop,
+    me_push,
+    me_entry,
+    bp_push,
+    bp_data,
+    evq_take,
+    bq_take,
     fe_idle,
     ovf_count_gray
 );
@@ -38,6 +41,12 @@ module sbt_frontend (
 
   localparam LANE_ADDR_W = SBT_LANES * SBT_ADDR_W;
   localparam LANE_MAP_W = SBT_LANES * SBT_MAP_W;
+  localparam LANE_PRIV_W = SBT_LANES * SBT_PRIV_W;
+  localparam LANE_CTX_W = SBT_LANES * SBT_CTX_W;
+  localparam LANE_CAUSE_W = SBT_LANES * SBT_CAUSE_W;
+  localparam LANE_BAR_W = SBT_LANES * 3;
+  localparam LANE_REASON_W = SBT_LANES * 4;
+  localparam LANE_TCL_W = SBT_LANES * 2;
 
   input wire clk_core;
   input wire rst_core_n;
@@ -64,168 +73,273 @@ module sbt_frontend (
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
-  output wire evq_valid;
-  output wire [SBT_EV_W-1:0] evq_entry;
-  input wire evq_pop;
+  output wire me_push;
+  output wire [SBT_ME_W-1:0] me_entry;
+  output wire [SBT_BQ_PUSH_W-1:0] bp_push;
+  output wire [SBT_LANES*SBT_BP_W-1:0] bp_data;
+  input wire evq_take;
+  input wire bq_take;
   output reg fe_idle;
   output wire [SBT_OVF_CNT_W-1:0] ovf_count_gray;
 
   // INGRESS
-  wire [SBT_LANES-1:0] sbt_ing_lane_s1;
-  wire [SBT_LANES-1:0] sbt_ing_pass_s1;
-  wire [LANE_ADDR_W-1:0] sbt_ing_start_s1;
+  wire [SBT_LANES-1:0] sbt_ing_valid_s1;
+  wire sbt_ing_enable_s1;
   wire [SBT_LANES*SBT_KIND_W-1:0] sbt_ing_kind_s1;
   wire [SBT_LANES-1:0] sbt_ing_taken_s1;
   wire [LANE_ADDR_W-1:0] sbt_ing_target_s1;
   wire [SBT_LANES*SBT_PRIV_W-1:0] sbt_ing_priv_s1;
   wire [SBT_LANES*SBT_CTX_W-1:0] sbt_ing_context_s1;
   wire [SBT_LANES*SBT_CAUSE_W-1:0] sbt_ing_cause_s1;
+  wire [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   wire [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
-  wire sbt_ing_admit_s1;
-  wire sbt_ing_mark_ovf_s1;
-  wire sbt_ing_mark_stop_s1;
-  wire sbt_ing_en_rise_s1;
+  wire sbt_ing_grp_s4;
+  wire sbt_ing_ovf_s4;
+  wire sbt_ing_stop_s4;
+  wire sbt_ing_opened_s4;
+  wire [SBT_LANES-1:0] sbt_ing_rec_s4;
+  wire [SBT_LANES-1:0] sbt_ing_trap_s4;
+  wire [LANE_BAR_W-1:0] sbt_ing_bar_s4;
+  wire [LANE_REASON_W-1:0] sbt_ing_reason_s4;
+  wire [SBT_LANES-1:0] sbt_ing_ctx_set_s4;
   wire [1:0] sbt_ing_va;
   wire [SBT_CFG_BMAP_W-1:0] sbt_ing_bmap;
   wire [SBT_CFG_RAS_W-1:0] sbt_ing_ras;
   wire [SBT_SYNC_PER_W-1:0] sbt_ing_sync_per;
   wire [SBT_CREDIT_W-1:0] sbt_ing_credits;
+  wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits;
   wire sbt_ing_busy;
 
+  // FILTER
+  wire [SBT_LANES-1:0] sbt_flt_trace_s4;
+
   // SYNC CONTROL
-  wire [SBT_LANES-1:0] sbt_syn_clear_s3;
-  wire [SBT_LANES-1:0] sbt_syn_push_s3;
-  wire [SBT_LANES-1:0] sbt_syn_pop_s3;
-  wire [LANE_ADDR_W-1:0] sbt_syn_fall_s3;
-  wire [LANE_ADDR_W-1:0] sbt_syn_target_s4;
-  wire [SBT_LANES-1:0] sbt_syn_bar_s4;
-  wire [SBT_LANES-1:0] sbt_syn_bit_s4;
-  wire [SBT_LANES-1:0] sbt_syn_value_s5;
-  wire sbt_syn_push_s5;
-  wire [SBT_EV_W-1:0] sbt_syn_entry_s5;
-  wire sbt_syn_release_s5;
-  wire [3:0] sbt_syn_hold;
+  wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
+  wire sbt_syn_per_charge_s5;
+  wire [SBT_LANES-1:0] sbt_syn_clear_s5;
+  wire [SBT_LANES-1:0] sbt_syn_push_s5;
+  wire [SBT_LANES-1:0] sbt_syn_pop_s5;
+  wire [LANE_ADDR_W-1:0] sbt_syn_fall_s5;
+  wire sbt_syn_hold_s5;
+  wire sbt_syn_hold_s6;
+  wire sbt_syn_grp_s6;
+  wire sbt_syn_aligned_s6;
+  wire sbt_syn_flush_s6;
+  wire [LANE_BAR_W-1:0] sbt_syn_barrier_s6;
+  wire [LANE_REASON_W-1:0] sbt_syn_reason_s6;
+  wire [LANE_TCL_W-1:0] sbt_syn_tcl_s6;
+  wire [SBT_LANES-1:0] sbt_syn_branch_s6;
+  wire [SBT_LANES-1:0] sbt_syn_jal_s6;
+  wire [SBT_LANES-1:0] sbt_syn_jreset_s6;
+  wire [SBT_LANES-1:0] sbt_syn_taken_s6;
+  wire [LANE_ADDR_W-1:0] sbt_syn_point_s6;
+  wire [LANE_ADDR_W-1:0] sbt_syn_target_s6;
+  wire [LANE_PRIV_W-1:0] sbt_syn_priv_s6;
+  wire [LANE_CTX_W-1:0] sbt_syn_ctx_s6;
+  wire [LANE_CAUSE_W-1:0] sbt_syn_cause_s6;
+  wire [SBT_TIME_W-1:0] sbt_syn_time_s6;
+
+  // JUMP AND PACKET COUNTERS
+  wire [SBT_LANES-1:0] sbt_syn_bar_s6;
+  wire [SBT_LANES-1:0] sbt_syn_bit_s6;
+  wire [SBT_LANES-1:0] sbt_syn_value_s7;
+  wire sbt_syn_hold_s7;
+  wire sbt_syn_grp_s7;
+  wire sbt_syn_aligned_s7;
+  wire sbt_syn_pend_set_q;
+  wire sbt_syn_release_s7;
   wire sbt_syn_jcount_zero;
 
   // RETURN STACK
-  wire [SBT_LANES-1:0] sbt_ras_full_s4;
-  wire [SBT_LANES-1:0] sbt_ras_full_s5;
-  wire [SBT_LANES-1:0] sbt_ras_hit_s5;
+  wire [SBT_LANES-1:0] sbt_ras_full_s6;
+  wire [SBT_LANES-1:0] sbt_ras_full_s7;
+  wire [SBT_LANES-1:0] sbt_ras_hit_s7;
 
   // BRANCH MAP
-  wire [SBT_LANES-1:0] sbt_bmp_pmap_valid_s5;
-  wire [SBT_LANES*SBT_PMAP_CNT_W-1:0] sbt_bmp_pmap_count_s5;
-  wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s5;
-  wire [SBT_LANES-1:0] sbt_bmp_map_valid_s5;
-  wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s5;
+  wire [SBT_LANES-1:0] sbt_bmp_pmap_valid_s7;
+  wire [SBT_LANES*SBT_PMAP_CNT_W-1:0] sbt_bmp_pmap_count_s7;
+  wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s7;
+  wire [SBT_LANES-1:0] sbt_bmp_map_valid_s7;
+  wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
   wire sbt_bmp_empty;
 
-  // EVENT QUEUE
-  wire sbt_evq_take;
-  wire [SBT_CREDIT_W-1:0] sbt_evq_count;
-
   sbt_ingress u_ingress (
-      .clk_core            (clk_core),
-      .rst_core_n          (rst_core_n),
-      .fabric_reset        (fabric_reset),
-      .rt_valid            (rt_valid),
-      .rt_start            (rt_start),
-      .rt_size             (rt_size),
-      .rt_kind             (rt_kind),
-      .rt_taken            (rt_taken),
-      .rt_target           (rt_target),
-      .rt_priv             (rt_priv),
-      .rt_context          (rt_context),
-      .rt_cause            (rt_cause),
-      .hart_enable         (hart_enable),
-      .cfg_hart            (cfg_hart),
-      .cfg_sync_per        (cfg_sync_per),
-      .cfg_stall_limit     (cfg_stall_limit),
-      .cfg_ovf_space       (cfg_ovf_space),
-      .fifo_free           (fifo_free),
-      .sbt_evq_take        (sbt_evq_take),
-      .sbt_syn_release_s5  (sbt_syn_release_s5),
-      .stall               (stall),
-      .sbt_ing_lane_s1     (sbt_ing_lane_s1),
-      .sbt_ing_pass_s1     (sbt_ing_pass_s1),
-      .sbt_ing_start_s1    (sbt_ing_start_s1),
-      .sbt_ing_kind_s1     (sbt_ing_kind_s1),
-      .sbt_ing_taken_s1    (sbt_ing_taken_s1),
-      .sbt_ing_target_s1   (sbt_ing_target_s1),
-      .sbt_ing_priv_s1     (sbt_ing_priv_s1),
-      .sbt_ing_context_s1  (sbt_ing_context_s1),
-      .sbt_ing_cause_s1    (sbt_ing_cause_s1),
-      .sbt_ing_fall_s2     (sbt_ing_fall_s2),
-      .sbt_ing_admit_s1    (sbt_ing_admit_s1),
-      .sbt_ing_mark_ovf_s1 (sbt_ing_mark_ovf_s1),
-      .sbt_ing_mark_stop_s1(sbt_ing_mark_stop_s1),
-      .sbt_ing_en_rise_s1  (sbt_ing_en_rise_s1),
-      .sbt_ing_va          (sbt_ing_va),
-      .sbt_ing_bmap        (sbt_ing_bmap),
-      .sbt_ing_ras         (sbt_ing_ras),
-      .sbt_ing_sync_per    (sbt_ing_sync_per),
-      .sbt_ing_credits     (sbt_ing_credits),
-      .sbt_ing_busy        (sbt_ing_busy)
-  );
-
-  sbt_sync u_sync (
       .clk_core             (clk_core),
       .rst_core_n           (rst_core_n),
       .fabric_reset         (fabric_reset),
-      .time_count           (time_count),
-      .sbt_ing_lane_s1      (sbt_ing_lane_s1),
-      .sbt_ing_pass_s1      (sbt_ing_pass_s1),
-      .sbt_ing_start_s1     (sbt_ing_start_s1),
+      .rt_valid             (rt_valid),
+      .rt_start             (rt_start),
+      .rt_size              (rt_size),
+      .rt_kind              (rt_kind),
+      .rt_taken             (rt_taken),
+      .rt_target            (rt_target),
+      .rt_priv              (rt_priv),
+      .rt_context           (rt_context),
+      .rt_cause             (rt_cause),
+      .hart_enable          (hart_enable),
+      .cfg_hart             (cfg_hart),
+      .cfg_sync_per         (cfg_sync_per),
+      .cfg_stall_limit      (cfg_stall_limit),
+      .cfg_ovf_space        (cfg_ovf_space),
+      .fifo_free            (fifo_free),
+      .sbt_evq_take         (evq_take),
+      .sbt_bq_take          (bq_take),
+      .sbt_flt_trace_s4     (sbt_flt_trace_s4),
+      .sbt_syn_ctx_new_s4   (sbt_syn_ctx_new_s4),
+      .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
+      .sbt_syn_release_s7   (sbt_syn_release_s7),
+      .stall                (stall),
+      .sbt_ing_valid_s1     (sbt_ing_valid_s1),
+      .sbt_ing_enable_s1    (sbt_ing_enable_s1),
       .sbt_ing_kind_s1      (sbt_ing_kind_s1),
       .sbt_ing_taken_s1     (sbt_ing_taken_s1),
       .sbt_ing_target_s1    (sbt_ing_target_s1),
       .sbt_ing_priv_s1      (sbt_ing_priv_s1),
       .sbt_ing_context_s1   (sbt_ing_context_s1),
       .sbt_ing_cause_s1     (sbt_ing_cause_s1),
+      .sbt_ing_start_s2     (sbt_ing_start_s2),
       .sbt_ing_fall_s2      (sbt_ing_fall_s2),
-      .sbt_ing_admit_s1     (sbt_ing_admit_s1),
-      .sbt_ing_mark_ovf_s1  (sbt_ing_mark_ovf_s1),
-      .sbt_ing_mark_stop_s1 (sbt_ing_mark_stop_s1),
-      .sbt_ing_en_rise_s1   (sbt_ing_en_rise_s1),
+      .sbt_ing_grp_s4       (sbt_ing_grp_s4),
+      .sbt_ing_ovf_s4       (sbt_ing_ovf_s4),
+      .sbt_ing_stop_s4      (sbt_ing_stop_s4),
+      .sbt_ing_opened_s4    (sbt_ing_opened_s4),
+      .sbt_ing_rec_s4       (sbt_ing_rec_s4),
+      .sbt_ing_trap_s4      (sbt_ing_trap_s4),
+      .sbt_ing_bar_s4       (sbt_ing_bar_s4),
+      .sbt_ing_reason_s4    (sbt_ing_reason_s4),
+      .sbt_ing_ctx_set_s4   (sbt_ing_ctx_set_s4),
       .sbt_ing_va           (sbt_ing_va),
+      .sbt_ing_bmap         (sbt_ing_bmap),
+      .sbt_ing_ras          (sbt_ing_ras),
       .sbt_ing_sync_per     (sbt_ing_sync_per),
-      .sbt_ras_full_s4      (sbt_ras_full_s4),
-      .sbt_ras_full_s5      (sbt_ras_full_s5),
-      .sbt_ras_hit_s5       (sbt_ras_hit_s5),
-      .sbt_bmp_pmap_valid_s5(sbt_bmp_pmap_valid_s5),
-      .sbt_bmp_pmap_count_s5(sbt_bmp_pmap_count_s5),
-      .sbt_bmp_pmap_bits_s5 (sbt_bmp_pmap_bits_s5),
-      .sbt_bmp_map_valid_s5 (sbt_bmp_map_valid_s5),
-      .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s5),
-      .sbt_syn_clear_s3     (sbt_syn_clear_s3),
-      .sbt_syn_push_s3      (sbt_syn_push_s3),
-      .sbt_syn_pop_s3       (sbt_syn_pop_s3),
-      .sbt_syn_fall_s3      (sbt_syn_fall_s3),
-      .sbt_syn_target_s4    (sbt_syn_target_s4),
-      .sbt_syn_bar_s4       (sbt_syn_bar_s4),
-      .sbt_syn_bit_s4       (sbt_syn_bit_s4),
-      .sbt_syn_value_s5     (sbt_syn_value_s5),
-      .sbt_syn_push_s5      (sbt_syn_push_s5),
-      .sbt_syn_entry_s5     (sbt_syn_entry_s5),
-      .sbt_syn_release_s5   (sbt_syn_release_s5),
-      .sbt_syn_hold         (sbt_syn_hold),
-      .sbt_syn_jcount_zero  (sbt_syn_jcount_zero),
-      .ovf_count_gray       (ovf_count_gray)
+      .sbt_ing_credits      (sbt_ing_credits),
+      .sbt_ing_bq_credits   (sbt_ing_bq_credits),
+      .sbt_ing_busy         (sbt_ing_busy)
   );
 
+  sbt_filter u_filter (
+      .clk_core         (clk_core),
+      .rst_core_n       (rst_core_n),
+      .cfg_hart         (cfg_hart),
+      .sbt_ing_valid_s1 (sbt_ing_valid_s1),
+      .sbt_ing_enable_s1(sbt_ing_enable_s1),
+      .sbt_ing_priv_s1  (sbt_ing_priv_s1),
+      .sbt_flt_trace_s4 (sbt_flt_trace_s4)
+  );
+
+  sbt_sync u_sync (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .fabric_reset(fabric_reset),
+      .time_count(time_count),
+      .sbt_ing_kind_s1(sbt_ing_kind_s1),
+      .sbt_ing_taken_s1(sbt_ing_taken_s1),
+      .sbt_ing_target_s1(sbt_ing_target_s1),
+      .sbt_ing_priv_s1(sbt_ing_priv_s1),
+      .sbt_ing_context_s1(sbt_ing_context_s1),
+      .sbt_ing_cause_s1(sbt_ing_cause_s1),
+      .sbt_ing_start_s2(sbt_ing_start_s2),
+      .sbt_ing_fall_s2(sbt_ing_fall_s2),
+      .sbt_ing_grp_s4(sbt_ing_grp_s4),
+      .sbt_ing_ovf_s4(sbt_ing_ovf_s4),
+      .sbt_ing_stop_s4(sbt_ing_stop_s4),
+      .sbt_ing_opened_s4(sbt_ing_opened_s4),
+      .sbt_ing_rec_s4(sbt_ing_rec_s4),
+      .sbt_ing_trap_s4(sbt_ing_trap_s4),
+      .sbt_ing_bar_s4(sbt_ing_bar_s4),
+      .sbt_ing_reason_s4(sbt_ing_reason_s4),
+      .sbt_ing_ctx_set_s4(sbt_ing_ctx_set_s4),
+      .sbt_ing_va(sbt_ing_va),
+      .sbt_syn_grp_s7(sbt_syn_grp_s7),
+      .sbt_syn_aligned_s7(sbt_syn_aligned_s7),
+      .sbt_syn_pend_set_q(sbt_syn_pend_set_q),
+      .sbt_syn_ctx_new_s4(sbt_syn_ctx_new_s4),
+      .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
+      .sbt_syn_clear_s5(sbt_syn_clear_s5),
+      .sbt_syn_push_s5(sbt_syn_push_s5),
+      .sbt_syn_pop_s5(sbt_syn_pop_s5),
+      .sbt_syn_fall_s5(sbt_syn_fall_s5),
+      .sbt_syn_hold_s5(sbt_syn_hold_s5),
+      .sbt_syn_hold_s6(sbt_syn_hold_s6),
+      .sbt_syn_grp_s6(sbt_syn_grp_s6),
+      .sbt_syn_aligned_s6(sbt_syn_aligned_s6),
+      .sbt_syn_flush_s6(sbt_syn_flush_s6),
+      .sbt_syn_barrier_s6(sbt_syn_barrier_s6),
+      .sbt_syn_reason_s6(sbt_syn_reason_s6),
+      .sbt_syn_tcl_s6(sbt_syn_tcl_s6),
+      .sbt_syn_branch_s6(sbt_syn_branch_s6),
+      .sbt_syn_jal_s6(sbt_syn_jal_s6),
+      .sbt_syn_jreset_s6(sbt_syn_jreset_s6),
+      .sbt_syn_taken_s6(sbt_syn_taken_s6),
+      .sbt_syn_point_s6(sbt_syn_point_s6),
+      .sbt_syn_target_s6(sbt_syn_target_s6),
+      .sbt_syn_priv_s6(sbt_syn_priv_s6),
+      .sbt_syn_ctx_s6(sbt_syn_ctx_s6),
+      .sbt_syn_cause_s6(sbt_syn_cause_s6),
+      .sbt_syn_time_s6(sbt_syn_time_s6)
+  );
+
+  sbt_sync_count u_sync_count (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .fabric_reset(fabric_reset),
+      .sbt_ing_sync_per(sbt_ing_sync_per),
+      .sbt_syn_hold_s6(sbt_syn_hold_s6),
+      .sbt_syn_grp_s6(sbt_syn_grp_s6),
+      .sbt_syn_aligned_s6(sbt_syn_aligned_s6),
+      .sbt_syn_flush_s6(sbt_syn_flush_s6),
+      .sbt_syn_barrier_s6(sbt_syn_barrier_s6),
+      .sbt_syn_reason_s6(sbt_syn_reason_s6),
+      .sbt_syn_tcl_s6(sbt_syn_tcl_s6),
+      .sbt_syn_branch_s6(sbt_syn_branch_s6),
+      .sbt_syn_jal_s6(sbt_syn_jal_s6),
+      .sbt_syn_jreset_s6(sbt_syn_jreset_s6),
+      .sbt_syn_taken_s6(sbt_syn_taken_s6),
+      .sbt_syn_point_s6(sbt_syn_point_s6),
+      .sbt_syn_target_s6(sbt_syn_target_s6),
+      .sbt_syn_priv_s6(sbt_syn_priv_s6),
+      .sbt_syn_ctx_s6(sbt_syn_ctx_s6),
+      .sbt_syn_cause_s6(sbt_syn_cause_s6),
+      .sbt_syn_time_s6(sbt_syn_time_s6),
+      .sbt_ras_full_s6(sbt_ras_full_s6),
+      .sbt_ras_full_s7(sbt_ras_full_s7),
+      .sbt_ras_hit_s7(sbt_ras_hit_s7),
+      .sbt_bmp_pmap_valid_s7(sbt_bmp_pmap_valid_s7),
+      .sbt_bmp_pmap_count_s7(sbt_bmp_pmap_count_s7),
+      .sbt_bmp_pmap_bits_s7(sbt_bmp_pmap_bits_s7),
+      .sbt_bmp_map_valid_s7(sbt_bmp_map_valid_s7),
+      .sbt_bmp_map_bits_s7(sbt_bmp_map_bits_s7),
+      .sbt_syn_bar_s6(sbt_syn_bar_s6),
+      .sbt_syn_bit_s6(sbt_syn_bit_s6),
+      .sbt_syn_value_s7(sbt_syn_value_s7),
+      .sbt_syn_hold_s7(sbt_syn_hold_s7),
+      .sbt_syn_grp_s7(sbt_syn_grp_s7),
+      .sbt_syn_aligned_s7(sbt_syn_aligned_s7),
+      .sbt_syn_pend_set_q(sbt_syn_pend_set_q),
+      .sbt_syn_me_push_s7(me_push),
+      .sbt_syn_me_entry_s7(me_entry),
+      .sbt_syn_bp_push_s7(bp_push),
+      .sbt_syn_bp_data_s7(bp_data),
+      .sbt_syn_release_s7(sbt_syn_release_s7),
+      .sbt_syn_jcount_zero(sbt_syn_jcount_zero),
+      .ovf_count_gray(ovf_count_gray)
+  );
+
+  // The return stack and the map merger keep their own stage numbers, two
+  // behind the front end's.
   sbt_ras u_ras (
       .clk_core         (clk_core),
       .rst_core_n       (rst_core_n),
       .fabric_reset     (fabric_reset),
       .sbt_ing_ras      (sbt_ing_ras),
-      .sbt_syn_clear_s3 (sbt_syn_clear_s3),
-      .sbt_syn_push_s3  (sbt_syn_push_s3),
-      .sbt_syn_pop_s3   (sbt_syn_pop_s3),
-      .sbt_syn_fall_s3  (sbt_syn_fall_s3),
-      .sbt_syn_target_s4(sbt_syn_target_s4),
-      .sbt_ras_full_s4  (sbt_ras_full_s4),
-      .sbt_ras_full_s5  (sbt_ras_full_s5),
-      .sbt_ras_hit_s5   (sbt_ras_hit_s5)
+      .sbt_syn_clear_s3 (sbt_syn_clear_s5),
+      .sbt_syn_push_s3  (sbt_syn_push_s5),
+      .sbt_syn_pop_s3   (sbt_syn_pop_s5),
+      .sbt_syn_fall_s3  (sbt_syn_fall_s5),
+      .sbt_syn_target_s4(sbt_syn_target_s6),
+      .sbt_ras_full_s4  (sbt_ras_full_s6),
+      .sbt_ras_full_s5  (sbt_ras_full_s7),
+      .sbt_ras_hit_s5   (sbt_ras_hit_s7)
   );
 
   sbt_bmap u_bmap (
@@ -233,28 +347,15 @@ module sbt_frontend (
       .rst_core_n           (rst_core_n),
       .fabric_reset         (fabric_reset),
       .sbt_ing_bmap         (sbt_ing_bmap),
-      .sbt_syn_bar_s4       (sbt_syn_bar_s4),
-      .sbt_syn_bit_s4       (sbt_syn_bit_s4),
-      .sbt_syn_value_s5     (sbt_syn_value_s5),
-      .sbt_bmp_pmap_valid_s5(sbt_bmp_pmap_valid_s5),
-      .sbt_bmp_pmap_count_s5(sbt_bmp_pmap_count_s5),
-      .sbt_bmp_pmap_bits_s5 (sbt_bmp_pmap_bits_s5),
-      .sbt_bmp_map_valid_s5 (sbt_bmp_map_valid_s5),
-      .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s5),
+      .sbt_syn_bar_s4       (sbt_syn_bar_s6),
+      .sbt_syn_bit_s4       (sbt_syn_bit_s6),
+      .sbt_syn_value_s5     (sbt_syn_value_s7),
+      .sbt_bmp_pmap_valid_s5(sbt_bmp_pmap_valid_s7),
+      .sbt_bmp_pmap_count_s5(sbt_bmp_pmap_count_s7),
+      .sbt_bmp_pmap_bits_s5 (sbt_bmp_pmap_bits_s7),
+      .sbt_bmp_map_valid_s5 (sbt_bmp_map_valid_s7),
+      .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s7),
       .sbt_bmp_empty        (sbt_bmp_empty)
-  );
-
-  sbt_evq u_evq (
-      .clk_core        (clk_core),
-      .rst_core_n      (rst_core_n),
-      .fabric_reset    (fabric_reset),
-      .sbt_syn_push_s5 (sbt_syn_push_s5),
-      .sbt_syn_entry_s5(sbt_syn_entry_s5),
-      .evq_pop         (evq_pop),
-      .evq_valid       (evq_valid),
-      .evq_entry       (evq_entry),
-      .sbt_evq_take    (sbt_evq_take),
-      .sbt_evq_count   (sbt_evq_count)
   );
 
   assign trigger = 1'b0;
@@ -266,9 +367,9 @@ module sbt_frontend (
       fe_idle <= 1'b1;
     end else begin
       fe_idle <= sbt_ing_credits == SBT_EVQ_DEPTH[SBT_CREDIT_W-1:0] &&
-          sbt_evq_count == {SBT_CREDIT_W{1'b0}} && sbt_syn_hold == 4'b0000 &&
-          !sbt_ing_busy && !sbt_ing_admit_s1 && !sbt_ing_mark_ovf_s1 &&
-          !sbt_ing_mark_stop_s1 && sbt_bmp_empty && sbt_syn_jcount_zero;
+          sbt_ing_bq_credits == SBT_BQ_DEPTH[SBT_BQ_CREDIT_W-1:0] &&
+          !sbt_syn_hold_s5 && !sbt_syn_hold_s6 && !sbt_syn_hold_s7 && !sbt_ing_busy &&
+          sbt_bmp_empty && sbt_syn_jcount_zero;
     end
   end
 

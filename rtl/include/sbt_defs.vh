@@ -62,44 +62,55 @@ localparam SBT_PERIODIC_LAG = 3;
 // ENCODER PIPELINE BUDGET
 localparam SBT_EVQ_DEPTH = 32;
 localparam SBT_EVQ_PTR_W = 5;
+localparam SBT_BQ_BANKS = 4;  // one bank a barrier of a group
+localparam SBT_BQ_BANK_ROWS = 16;
+localparam SBT_BQ_DEPTH = SBT_BQ_BANKS * SBT_BQ_BANK_ROWS;
+localparam SBT_BQ_PTR_W = 6;
+localparam SBT_BQ_PUSH_W = 3;  // payloads written in one cycle, 0 to 4
 localparam SBT_STALL_LATENCY = 3;
 localparam SBT_FIFO_WORDS = 128;
 localparam SBT_FIFO_PTR_W = 7;
 
-// EVENT QUEUE LANE BARRIERS
+// LANE BARRIERS
 localparam [2:0] SBT_BAR_NONE = 3'd0;
 localparam [2:0] SBT_BAR_SYNC = 3'd1;
 localparam [2:0] SBT_BAR_TRAP = 3'd2;
 localparam [2:0] SBT_BAR_STOP = 3'd3;
 localparam [2:0] SBT_BAR_OVF = 3'd4;
 
-// EVENT QUEUE LANE TARGETS
+// LANE TARGETS
 localparam [1:0] SBT_TGT_NONE = 2'd0;
 localparam [1:0] SBT_TGT_ADDR = 2'd1;
 localparam [1:0] SBT_TGT_INDIRECT = 2'd2;
 localparam [1:0] SBT_TGT_REF = 2'd3;
 
-// EVENT QUEUE LANE LAYOUT
-localparam SBT_LN_VALID = 0;
-localparam SBT_LN_PMAP_VALID = 1;
-localparam SBT_LN_PMAP_COUNT = 2;  // 5 bits
-localparam SBT_LN_PMAP_BITS = 7;  // 32 bits
-localparam SBT_LN_JCNT_VALID = 39;
-localparam SBT_LN_JCNT = 40;  // 16 bits
-localparam SBT_LN_BARRIER = 56;  // 3 bits
-localparam SBT_LN_REASON = 59;  // 4 bits
-localparam SBT_LN_MAP_VALID = 63;
-localparam SBT_LN_MAP_BITS = 64;  // 32 bits
-localparam SBT_LN_TGT = 96;  // 2 bits
-localparam SBT_LN_TARGET = 98;  // 64 bits
-localparam SBT_LN_POINT = 162;  // 64 bits
-localparam SBT_LN_PRIV = 226;  // 2 bits
-localparam SBT_LN_CONTEXT = 228;  // 32 bits
-localparam SBT_LN_CAUSE = 260;  // 7 bits
-localparam SBT_LN_W = 267;
+// MAIN ENTRY LANE CONTROL
+localparam SBT_ML_BIT = 0;  // the lane adds one map bit
+localparam SBT_ML_VALUE = 1;  // value of that bit
+localparam SBT_ML_PMAP = 2;  // partial map before the barrier
+localparam SBT_ML_MAP = 3;  // full map after the bit
+localparam SBT_ML_BARRIER = 4;  // 3 bits
+localparam SBT_ML_TGT = 7;  // 2 bits
+localparam SBT_ML_TSEL = 9;  // target slot of the lane, or of a TRAP's handler
+localparam SBT_ML_W = 10;
 
-// EVENT QUEUE ENTRY LAYOUT
-localparam SBT_EV_LANES = 0;  // four lanes of SBT_LN_W bits
-localparam SBT_EV_TIME = SBT_LANES * SBT_LN_W;  // 64 bits
-localparam SBT_EV_FLUSH = SBT_EV_TIME + SBT_TIME_W;
-localparam SBT_EV_W = SBT_EV_FLUSH + 1;
+// MAIN ENTRY LAYOUT
+localparam SBT_ME_LANES = 0;  // four lanes of SBT_ML_W bits
+localparam SBT_ME_MAP = SBT_LANES * SBT_ML_W;  // first map of the entry, 32 bits
+localparam SBT_ME_MAP_COUNT = SBT_ME_MAP + SBT_MAP_W;  // its bit count if a PMAP, 5 bits
+localparam SBT_ME_TARGET0 = SBT_ME_MAP_COUNT + 5;  // 64 bits
+localparam SBT_ME_TARGET1 = SBT_ME_TARGET0 + SBT_ADDR_W;  // 64 bits
+localparam SBT_ME_FLUSH = SBT_ME_TARGET1 + SBT_ADDR_W;
+localparam SBT_ME_W = SBT_ME_FLUSH + 1;
+localparam SBT_ME_WORDS = 4;  // 64-bit register-file words
+
+// BARRIER PAYLOAD LAYOUT
+localparam SBT_BP_ADDR = 0;  // SYNC address, TRAP epc, STOP or OVF address
+localparam SBT_BP_TIME = SBT_BP_ADDR + SBT_ADDR_W;
+localparam SBT_BP_CONTEXT = SBT_BP_TIME + SBT_TIME_W;
+localparam SBT_BP_JCNT = SBT_BP_CONTEXT + SBT_CTX_W;  // zero when no JCOUNT goes first
+localparam SBT_BP_CAUSE = SBT_BP_JCNT + SBT_JCNT_W;
+localparam SBT_BP_REASON = SBT_BP_CAUSE + SBT_CAUSE_W;  // 4 bits
+localparam SBT_BP_PRIV = SBT_BP_REASON + 4;
+localparam SBT_BP_W = SBT_BP_PRIV + SBT_PRIV_W;
+localparam SBT_BP_WORDS = 3;  // 64-bit register-file words

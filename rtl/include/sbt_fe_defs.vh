@@ -16,6 +16,18 @@ localparam SBT_FIFO_FREE_W = 8;
 // CREDITS
 localparam SBT_CREDIT_W = 6;
 localparam SBT_OVF_CREDITS = 2;
+localparam SBT_BQ_CREDIT_W = 7;
+localparam SBT_BQ_HOLD = 1;  // kept back at admission for a periodic sync
+localparam SBT_BQ_OVF_CREDITS = 1 + SBT_BQ_HOLD + SBT_LANES;
+localparam SBT_PIPE_COUNT_W = 2;
+localparam SBT_PIPE_LANES_W = 4;
+// Stall thresholds, to which the known demand of stages 1 to 3 is added.
+// Four worst-case groups follow a stall decision: three the core presents
+// after the registered stall, and one because the decision is a cycle old.
+// The barrier queue also covers the hold of the last group admitted and
+// the periodic sync of the group admitted with the decision.
+localparam SBT_STALL_MAIN_BASE = SBT_STALL_LATENCY + 1;
+localparam SBT_STALL_BQ_BASE = (SBT_STALL_LATENCY + 1) * SBT_LANES + 2 * SBT_BQ_HOLD;
 
 // RETURN STACK
 localparam SBT_RAS_ENTRIES = 32;
@@ -44,13 +56,3 @@ localparam [1:0] SBT_TCL_NONE = 2'd0;
 localparam [1:0] SBT_TCL_ADDR = 2'd1;
 localparam [1:0] SBT_TCL_INDIRECT = 2'd2;
 localparam [1:0] SBT_TCL_RETURN = 2'd3;
-
-// EVENT QUEUE FIELD ARRAYS
-localparam SBT_EVQ_CTRL_LSB = 0;
-localparam SBT_EVQ_CTRL_W = SBT_LN_TARGET;
-localparam SBT_EVQ_ADDR_LSB = SBT_LN_TARGET;
-localparam SBT_EVQ_ADDR_W = SBT_LN_PRIV - SBT_LN_TARGET;
-localparam SBT_EVQ_CTX_LSB = SBT_LN_PRIV;
-localparam SBT_EVQ_CTX_W = SBT_LN_W - SBT_LN_PRIV;
-localparam SBT_EVQ_TAIL_LSB = SBT_EV_TIME;
-localparam SBT_EVQ_TAIL_W = SBT_EV_W - SBT_EV_TIME;

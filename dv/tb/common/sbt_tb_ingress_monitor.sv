@@ -6,7 +6,8 @@ module sbt_tb_ingress_monitor (
     input logic drop,
     input logic mark_ovf,
     input logic mark_stop,
-    input logic restart
+    input logic restart,
+    input logic untraced
 );
 
   import sbt_tb_pkg::*;
@@ -66,8 +67,12 @@ module sbt_tb_ingress_monitor (
 
     if (rst_n !== 1'b1) begin
       if (presented_cycles[hart].size() != 0)
-        fail($sformatf("hart %0d: %0d presented groups lost in the core reset, first of cycle %0d",
-                       hart, presented_cycles[hart].size(), presented_cycles[hart][0]));
+        fail($sformatf(
+             "hart %0d: %0d presented groups lost in the core reset, first of cycle %0d",
+             hart,
+             presented_cycles[hart].size(),
+             presented_cycles[hart][0]
+             ));
       presented_cycles[hart].delete();
     end else begin
       cycle = (core_cycle > latency) ? core_cycle - latency : 0;
@@ -77,8 +82,13 @@ module sbt_tb_ingress_monitor (
         end else begin
           cycle = presented_cycles[hart].pop_front();
           if (latency_high[hart] != 0 && core_cycle - cycle != latency && latency_notes < 5) begin
-            note($sformatf("hart %0d: decision of cycle %0d came %0d cycles after it, not %0d",
-                           hart, cycle, core_cycle - cycle, latency));
+            note($sformatf(
+                 "hart %0d: decision of cycle %0d came %0d cycles after it, not %0d",
+                 hart,
+                 cycle,
+                 core_cycle - cycle,
+                 latency
+                 ));
             latency_notes++;
           end
           latency = core_cycle - cycle;
@@ -90,8 +100,12 @@ module sbt_tb_ingress_monitor (
             if (admit === 1'b1) begin
               expect_admit_cycle[hart] = 0;
             end else if (cycle > expect_admit_cycle[hart] + RESTART_BOUND) begin
-              fail($sformatf("hart %0d: no group admitted within %0d cycles of the reset, last of cycle %0d",
-                             hart, RESTART_BOUND, cycle));
+              fail($sformatf(
+                   "hart %0d: no group admitted within %0d cycles of the reset, last of cycle %0d",
+                   hart,
+                   RESTART_BOUND,
+                   cycle
+                   ));
               expect_admit_cycle[hart] = 0;
             end
           end
@@ -140,8 +154,9 @@ module sbt_tb_ingress_monitor (
 
   // LEGALITY
   decisions_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      !$isunknown({present, admit, drop, mark_ovf, mark_stop, restart}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {present, admit, drop, mark_ovf, mark_stop, restart, untraced}
+  ))
   else fail($sformatf("hart %0d: unknown ingress decision", hart));
 
   admit_or_drop :
@@ -161,10 +176,15 @@ module sbt_tb_ingress_monitor (
       mark_ovf |-> dropping)
   else fail($sformatf("hart %0d: overflow marker without a drop", hart));
 
+  // A group that traces nothing takes no credit, so it passes during a drop.
   no_admit_while_dropping :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || fabric_in_reset)
-      admit |-> !dropping)
+      admit && !untraced |-> !dropping)
   else fail($sformatf("hart %0d: group admitted before the overflow marker", hart));
+
+  untraced_never_dropped :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) present && untraced |-> !drop)
+  else fail($sformatf("hart %0d: group that traces nothing dropped", hart));
 
   stop_after_ovf :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || fabric_in_reset)

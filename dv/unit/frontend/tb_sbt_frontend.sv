@@ -1,0 +1,908 @@
+`timescale 1ns / 1ps
+
+module tb_sbt_frontend;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int Lanes = SBT_LANES;
+  localparam logic [6:0] Va39 = 7'd39;
+  localparam logic [6:0] Va48 = 7'd48;
+
+  // RECORD KINDS, BARRIERS AND TARGETS
+  localparam logic [3:0] KindNone = 4'd0;
+  localparam logic [3:0] KindBranch = 4'd1;
+  localparam logic [3:0] KindJump = 4'd2;
+  localparam logic [3:0] KindCall = 4'd3;
+  localparam logic [3:0] KindIjump = 4'd4;
+  localparam logic [3:0] KindReturn = 4'd6;
+  localparam logic [3:0] KindTrap = 4'd9;
+  localparam logic [2:0] BarNone = 3'd0;
+  localparam logic [2:0] BarSync = 3'd1;
+  localparam logic [2:0] BarTrap = 3'd2;
+  localparam logic [2:0] BarStop = 3'd3;
+  localparam logic [2:0] BarOvf = 3'd4;
+  localparam logic [1:0] TgtNone = 2'd0;
+  localparam logic [1:0] TgtAddr = 2'd1;
+  localparam logic [1:0] TgtIndirect = 2'd2;
+  localparam logic [1:0] TgtRef = 2'd3;
+  localparam logic [3:0] ReasonEnable = 4'd1;
+  localparam logic [3:0] ReasonOverflow = 4'd4;
+  localparam logic [3:0] ReasonRestart = 4'd5;
+  localparam logic [3:0] ReasonContext = 4'd6;
+
+  logic clk_core = 1'b0;
+  logic rst_core_n = 1'b0;
+  logic [Lanes-1:0] rt_valid = '0;
+  logic [Lanes*64-1:0] rt_start = '0;
+  logic [Lanes*4-1:0] rt_count = '0;
+  logic [Lanes*6-1:0] rt_size = '0;
+  logic [Lanes*4-1:0] rt_kind = '0;
+  logic [Lanes-1:0] rt_taken = '0;
+  logic [Lanes*64-1:0] rt_target = '0;
+  logic [Lanes*2-1:0] rt_priv = '0;
+  logic [Lanes*32-1:0] rt_context = '0;
+  logic [Lanes*7-1:0] rt_cause = '0;
+  logic [63:0] time_count = '0;
+  logic [28:0] cfg_hart = '0;
+  logic [16:0] cfg_sync_per = 17'd4096;
+  logic [15:0] cfg_stall_limit = 16'd1024;
+  logic [7:0] cfg_ovf_space = 8'd32;
+  logic hart_enable = 1'b0;
+  logic fabric_reset = 1'b0;
+  logic [7:0] fifo_free = 8'd128;
+  logic evq_take = 1'b0;
+  logic bq_take = 1'b0;
+  wire stall;
+  wire trigger;
+  wire me_push;
+  wire [SBT_ME_W-1:0] me_entry;
+  wire [SBT_BQ_PUSH_W-1:0] bp_push;
+  wire [Lanes*SBT_BP_W-1:0] bp_data;
+  wire fe_idle;
+  wire [31:0] ovf_count_gray;
+
+  always #1 clk_core = ~clk_core;
+
+  sbt_frontend u_dut (
+      .clk_core       (clk_core),
+      .rst_core_n     (rst_core_n),
+      .rt_valid       (rt_valid),
+      .rt_start       (rt_start),
+      .rt_count       (rt_count),
+      .rt_size        (rt_size),
+      .rt_kind        (rt_kind),
+      .rt_taken       (rt_taken),
+      .rt_target      (rt_target),
+      .rt_priv        (rt_priv),
+      .rt_context     (rt_context),
+      .rt_cause       (rt_cause),
+      .stall          (stall),
+      .trigger        (trigger),
+      .time_count     (time_count),
+      .cfg_hart       (cfg_hart),
+      .cfg_sync_per   (cfg_sync_per),
+      .cfg_stall_limit(cfg_stall_limit),
+      .cfg_ovf_space  (cfg_ovf_space),
+      .hart_enable    (hart_enable),
+      .fabric_reset   (fabric_reset),
+      .fifo_free      (fifo_free),
+      .me_push        (me_push),
+      .me_entry       (me_entry),
+      .bp_push        (bp_push),
+      .bp_data        (bp_data),
+      .evq_take       (evq_take),
+      .bq_take        (bq_take),
+      .fe_idle        (fe_idle),
+      .ovf_count_gray (ovf_count_gray)
+  );
+
+  // RECORDS
+  typedef struct {
+    logic [63:0] start;
+    logic [5:0]  size;
+    logic [3:0]  kind;
+    logic        taken;
+    logic [63:0] target;
+    logic [1:0]  priv;
+    logic [31:0] context_id;
+    logic [6:0]  cause;
+  } record_t;
+
+  typedef struct {
+    logic [2:0]  barrier;
+    logic [63:0] addr;
+    logic [63:0] time_value;
+    logic [31:0] context_id;
+    logic [15:0] jcnt;
+    logic [6:0]  cause;
+    logic [3:0]  reason;
+    logic [1:0]  priv;
+  } payload_t;
+
+  function automatic record_t block(logic [63:0] start, logic [5:0] size, logic [3:0] kind,
+                                    logic taken, logic [63:0] target, logic [1:0] priv,
+                                    logic [31:0] context_id);
+    record_t result;
+    result.start = start;
+    result.size = size;
+    result.kind = kind;
+    result.taken = taken;
+    result.target = target;
+    result.priv = priv;
+    result.context_id = context_id;
+    result.cause = '0;
+    return result;
+  endfunction
+
+  function automatic record_t trap(logic [63:0] epc, logic [63:0] handler, logic [6:0] cause,
+                                   logic [1:0] priv, logic [31:0] context_id);
+    record_t result;
+    result = block(epc, 6'd0, KindTrap, 1'b0, handler, priv, context_id);
+    result.cause = cause;
+    return result;
+  endfunction
+
+  function automatic logic [SBT_ML_W-1:0] ctl(bit map_bit, bit value, bit pmap, bit map,
+                                              logic [2:0] barrier, logic [1:0] tgt, bit tsel);
+    logic [SBT_ML_W-1:0] result;
+    result = '0;
+    result[SBT_ML_BIT] = map_bit;
+    result[SBT_ML_VALUE] = value;
+    result[SBT_ML_PMAP] = pmap;
+    result[SBT_ML_MAP] = map;
+    result[SBT_ML_BARRIER+:3] = barrier;
+    result[SBT_ML_TGT+:2] = tgt;
+    result[SBT_ML_TSEL] = tsel;
+    return result;
+  endfunction
+
+  function automatic payload_t payload(
+      logic [2:0] barrier, logic [63:0] addr, logic [63:0] time_value, logic [31:0] context_id,
+      logic [15:0] jcnt, logic [6:0] cause, logic [3:0] reason, logic [1:0] priv);
+    payload_t result;
+    result.barrier = barrier;
+    result.addr = addr;
+    result.time_value = time_value;
+    result.context_id = context_id;
+    result.jcnt = jcnt;
+    result.cause = cause;
+    result.reason = reason;
+    result.priv = priv;
+    return result;
+  endfunction
+
+  // EXPECTATIONS AND QUEUE MODEL
+  logic [SBT_ME_W-1:0] expected_entries[$];
+  payload_t expected_payloads[$];
+  bit drain = 1'b1;
+  int entry_count;
+  int payload_count;
+  int checks;
+  int errors;
+  int passed;
+  int failed;
+  int scenario_errors;
+  logic [63:0] group_time;
+
+  task automatic expect_entry(logic [SBT_ML_W-1:0] lane0, logic [SBT_ML_W-1:0] lane1,
+                              logic [SBT_ML_W-1:0] lane2, logic [SBT_ML_W-1:0] lane3,
+                              logic [31:0] map, logic [4:0] map_count, logic [63:0] target0,
+                              logic [63:0] target1, bit flush);
+    logic [SBT_ME_W-1:0] entry;
+    entry = '0;
+    entry[SBT_ME_LANES+0*SBT_ML_W+:SBT_ML_W] = lane0;
+    entry[SBT_ME_LANES+1*SBT_ML_W+:SBT_ML_W] = lane1;
+    entry[SBT_ME_LANES+2*SBT_ML_W+:SBT_ML_W] = lane2;
+    entry[SBT_ME_LANES+3*SBT_ML_W+:SBT_ML_W] = lane3;
+    entry[SBT_ME_MAP+:SBT_MAP_W] = map;
+    entry[SBT_ME_MAP_COUNT+:5] = map_count;
+    entry[SBT_ME_TARGET0+:64] = target0;
+    entry[SBT_ME_TARGET1+:64] = target1;
+    entry[SBT_ME_FLUSH] = flush;
+    expected_entries.push_back(entry);
+  endtask
+
+  task automatic fail(string text);
+    errors++;
+    scenario_errors++;
+    if (errors <= 30) $display("MISMATCH t=%0t %s", $time, text);
+  endtask
+
+  task automatic check_entry();
+    logic [SBT_ME_W-1:0] expected;
+    checks++;
+    if (expected_entries.size() == 0) begin
+      fail($sformatf("unexpected entry %h", me_entry));
+      return;
+    end
+    expected = expected_entries.pop_front();
+    if (me_entry !== expected) begin
+      fail($sformatf("entry %0d\n  expected %h\n  observed %h", entry_count, expected, me_entry));
+    end
+    entry_count++;
+  endtask
+
+  // Only the fields the payload's packet carries are compared.
+  task automatic check_payload(logic [SBT_BP_W-1:0] observed);
+    payload_t expected;
+    bit carries_sync;
+    checks++;
+    if (expected_payloads.size() == 0) begin
+      fail($sformatf("unexpected payload %h", observed));
+      return;
+    end
+    expected = expected_payloads.pop_front();
+    carries_sync = expected.barrier == BarSync || expected.barrier == BarTrap;
+    if (observed[SBT_BP_ADDR+:64] !== expected.addr ||
+        observed[SBT_BP_JCNT+:16] !== expected.jcnt ||
+        observed[SBT_BP_REASON+:4] !== expected.reason ||
+        (carries_sync && (observed[SBT_BP_TIME+:64] !== expected.time_value ||
+                          observed[SBT_BP_CONTEXT+:32] !== expected.context_id ||
+                          observed[SBT_BP_PRIV+:2] !== expected.priv)) ||
+        (expected.barrier == BarTrap && observed[SBT_BP_CAUSE+:7] !== expected.cause)) begin
+      fail($sformatf(
+           "payload %0d: expected addr %h time %0d context_id %h jcnt %0d cause %h reason %0d priv %0d",
+           payload_count,
+           expected.addr,
+           expected.time_value,
+           expected.context_id,
+           expected.jcnt,
+           expected.cause,
+           expected.reason,
+           expected.priv
+           ));
+      $display("  observed addr %h time %0d context_id %h jcnt %0d cause %h reason %0d priv %0d",
+               observed[SBT_BP_ADDR+:64], observed[SBT_BP_TIME+:64], observed[SBT_BP_CONTEXT+:32],
+               observed[SBT_BP_JCNT+:16], observed[SBT_BP_CAUSE+:7], observed[SBT_BP_REASON+:4],
+               observed[SBT_BP_PRIV+:2]);
+    end
+    payload_count++;
+  endtask
+
+  // CYCLE
+  // Outputs are read in the middle of the cycle in which the queues write
+  // them. A take follows the queue's occupancy, so it never runs ahead of
+  // the entries written.
+  int main_fill;
+  int barrier_fill;
+  bit loose;
+  bit stall_mode;
+  int loose_entries;
+  int loose_payloads;
+  bit honour_stall;
+  int stall_age;
+  int longest_stall;
+
+  task automatic step(record_t records[$]);
+    @(negedge clk_core);
+    // The core may present in the two cycles after it sees stall.
+    stall_age = stall ? stall_age + 1 : 0;
+    if (stall_age > longest_stall) longest_stall = stall_age;
+    if (honour_stall && stall_age > 2) records.delete();
+    if (loose) begin
+      loose_entries += int'(me_push);
+      loose_payloads += int'(bp_push);
+    end else begin
+      if (me_push) check_entry();
+      for (int slot = 0; slot < int'(bp_push); slot++) begin
+        check_payload(bp_data[slot*SBT_BP_W+:SBT_BP_W]);
+      end
+    end
+    if (stall && !stall_mode) fail("stall raised without stall mode");
+
+    evq_take = drain && main_fill > 0;
+    bq_take  = drain && barrier_fill > 0;
+    main_fill += int'(me_push) - int'(evq_take);
+    barrier_fill += int'(bp_push) - int'(bq_take);
+
+    // The timestamp is taken as the group leaves admission, four cycles on.
+    time_count = time_count + 1;
+    group_time = time_count + 64'd4;
+    rt_valid = '0;
+    rt_start = '0;
+    rt_size = '0;
+    rt_kind = '0;
+    rt_taken = '0;
+    rt_target = '0;
+    rt_priv = '0;
+    rt_context = '0;
+    rt_cause = '0;
+    foreach (records[lane]) begin
+      rt_valid[lane] = 1'b1;
+      rt_start[lane*64+:64] = records[lane].start;
+      rt_count[lane*4+:4] = (records[lane].kind == KindTrap) ? 4'd0 : 4'd1;
+      rt_size[lane*6+:6] = records[lane].size;
+      rt_kind[lane*4+:4] = records[lane].kind;
+      rt_taken[lane] = records[lane].taken;
+      rt_target[lane*64+:64] = records[lane].target;
+      rt_priv[lane*2+:2] = records[lane].priv;
+      rt_context[lane*32+:32] = records[lane].context_id;
+      rt_cause[lane*7+:7] = records[lane].cause;
+    end
+  endtask
+
+  task automatic idle(int cycles);
+    record_t none[$];
+    repeat (cycles) step(none);
+  endtask
+
+  task automatic enable(logic [6:0] va, int bmap, int ras, logic [3:0] priv_mask = 4'hf,
+                        bit stall_enable = 1'b0);
+    cfg_hart = '0;
+    cfg_hart[6:0] = va;
+    cfg_hart[12:7] = 6'(bmap);
+    cfg_hart[23:18] = 6'(ras);
+    cfg_hart[27:24] = priv_mask;
+    cfg_hart[28] = stall_enable;
+    hart_enable = 1'b1;
+    idle(4);
+  endtask
+
+  task automatic disable_hart();
+    hart_enable = 1'b0;
+    idle(16);
+  endtask
+
+  task automatic finish_scenario(string name);
+    idle(12);
+    if (expected_entries.size() != 0) begin
+      fail($sformatf("%s: %0d entries never written", name, expected_entries.size()));
+      expected_entries.delete();
+    end
+    if (expected_payloads.size() != 0) begin
+      fail($sformatf("%s: %0d payloads never written", name, expected_payloads.size()));
+      expected_payloads.delete();
+    end
+    if (scenario_errors == 0) begin
+      passed++;
+      $display("frontend: %s ok", name);
+    end else begin
+      failed++;
+      $display("frontend: %s FAILED", name);
+    end
+    scenario_errors = 0;
+  endtask
+
+  // DECISIONS AND CHARGES
+  // Read from the admission stage, to check what it decided and charged
+  // against what the scenario expects.
+  int drops;
+  int untraced_admits;
+  int untraced_drops;
+  int ovf_marks;
+  int bq_charged;
+  int charges[$];
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && !fabric_reset) begin
+      if (u_dut.u_ingress.sbt_ing_drop_s4) drops++;
+      if (u_dut.u_ingress.sbt_ing_present_s4 && u_dut.u_ingress.sbt_ing_untraced_s4) begin
+        if (u_dut.u_ingress.sbt_ing_admit_s4) untraced_admits++;
+        if (u_dut.u_ingress.sbt_ing_drop_s4) untraced_drops++;
+      end
+      if (u_dut.u_ingress.sbt_ing_mark_ovf_s4) ovf_marks++;
+      if (u_dut.u_ingress.sbt_ing_bq_charge_s4 != 0) begin
+        bq_charged += int'(u_dut.u_ingress.sbt_ing_bq_charge_s4);
+        charges.push_back(int'(u_dut.u_ingress.sbt_ing_bq_charge_s4));
+      end
+    end
+  end
+
+  task automatic expect_count(string what, int observed, int expected);
+    checks++;
+    if (observed != expected) fail($sformatf("%s: %0d, expected %0d", what, observed, expected));
+  endtask
+
+  // SCENARIOS
+  // Expectations come from the packet format and the encoder notes: the
+  // packet order in a group, the PMAP and JCOUNT ahead of each barrier, the
+  // map fill, the return stack and the entry and payload layouts.
+  task automatic empty_session();
+    enable(Va48, 32, 8);
+    expect_entry('0, '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    disable_hart();
+    finish_scenario("stop marker with no open trace");
+  endtask
+
+  task automatic first_sync();
+    record_t group[$];
+    enable(Va48, 32, 8);
+    group = '{block(64'h1000, 6'd8, KindNone, 1'b0, '0, 2'd3, 32'h11)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h1000, group_time, 32'h11, 16'd0, 7'd0, ReasonRestart, 2'd3));
+    finish_scenario("restart sync at the first traced block");
+  endtask
+
+  // Branch taken, direct jump, then a trap: PMAP of one bit, JCOUNT of one,
+  // and the handler (bit 47 set, so sign-extended) in the first target slot.
+  task automatic trap_record();
+    record_t group[$];
+    group = '{
+        block(64'h1008, 6'd4, KindBranch, 1'b1, 64'h1100, 2'd3, 32'h11),
+        block(64'h1100, 6'd4, KindJump, 1'b0, 64'h1200, 2'd3, 32'h11),
+        trap(64'h1200, 64'h0000_8000_0000_0100, 7'h0b, 2'd3, 32'h11)
+    };
+    step(group);
+    expect_entry(ctl(1, 1, 0, 0, BarNone, TgtNone, 0), '0, ctl(0, 0, 1, 0, BarTrap, TgtNone, 0), '0,
+                 32'h1, 5'd1, 64'hffff_8000_0000_0100, '0, 1'b0);
+    expected_payloads.push_back(payload(
+                                BarTrap, 64'h1200, group_time, 32'h11, 16'd1, 7'h0b, 4'd0, 2'd3));
+
+    // The handler block sends nothing and takes no entry.
+    group = '{block(64'hffff_8000_0000_0100, 6'd16, KindNone, 1'b0, '0, 2'd3, 32'h11)};
+    step(group);
+    finish_scenario("trap record");
+  endtask
+
+  task automatic context_change();
+    record_t group[$];
+    group = '{
+        block(64'hffff_8000_0000_0110, 6'd4, KindBranch, 1'b1, 64'h2000, 2'd3, 32'h11),
+        block(64'h2000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h22)
+    };
+    step(group);
+    expect_entry(ctl(1, 1, 0, 0, BarNone, TgtNone, 0), ctl(0, 0, 1, 0, BarSync, TgtNone, 0), '0, '0,
+                 32'h1, 5'd1, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h2000, group_time, 32'h22, 16'd0, 7'd0, ReasonContext, 2'd0));
+    finish_scenario("context change");
+  endtask
+
+  // A call and its return in one group hit through the in-group forwarding.
+  // The second return meets the empty stack and needs an address, and a
+  // later return to the wrong address adds a 0 bit and an address.
+  task automatic return_stack();
+    record_t group[$];
+    group = '{
+        block(64'h2008, 6'd8, KindCall, 1'b0, 64'h3000, 2'd0, 32'h22),
+        block(64'h3000, 6'd12, KindReturn, 1'b0, 64'h2010, 2'd0, 32'h22),
+        block(64'h2010, 6'd4, KindReturn, 1'b0, 64'h4000, 2'd0, 32'h22)
+    };
+    step(group);
+    expect_entry('0, ctl(1, 1, 0, 0, BarNone, TgtRef, 0), ctl(0, 0, 0, 0, BarNone, TgtAddr, 1), '0,
+                 '0, '0, 64'h2010, 64'h4000, 1'b0);
+
+    group = '{
+        block(64'h4000, 6'd4, KindCall, 1'b0, 64'h5000, 2'd0, 32'h22),
+        block(64'h5000, 6'd4, KindReturn, 1'b0, 64'h4444, 2'd0, 32'h22)
+    };
+    step(group);
+    expect_entry('0, ctl(1, 0, 0, 0, BarNone, TgtAddr, 0), '0, '0, '0, '0, 64'h4444, '0, 1'b0);
+    finish_scenario("return stack hit and miss");
+  endtask
+
+  // The map holds 1 then 0 from the returns, and the two branches add 1
+  // and 0, so the PMAP ahead of lane 2 carries four bits, 0101.
+  task automatic pmap_lane_two();
+    record_t group[$];
+    group = '{
+        block(64'h4444, 6'd4, KindBranch, 1'b1, 64'h4500, 2'd0, 32'h22),
+        block(64'h4500, 6'd4, KindBranch, 1'b0, 64'h4600, 2'd0, 32'h22),
+        block(64'h4504, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h33),
+        block(64'h4508, 6'd4, KindBranch, 1'b1, 64'h4600, 2'd0, 32'h33)
+    };
+    step(group);
+    expect_entry(ctl(1, 1, 0, 0, BarNone, TgtNone, 0), ctl(1, 0, 0, 0, BarNone, TgtNone, 0), ctl(
+                 0, 0, 1, 0, BarSync, TgtNone, 0), ctl(1, 1, 0, 0, BarNone, TgtNone, 0), 32'h5,
+                 5'd4, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h4504, group_time, 32'h33, 16'd0, 7'd0, ReasonContext, 2'd0));
+    finish_scenario("PMAP flushed by a barrier in lane 2");
+  endtask
+
+  // An indirect jump takes the first slot, so the trap's handler takes the
+  // second. The PMAP holds the one bit left by lane 3 above.
+  task automatic trap_second_slot();
+    record_t group[$];
+    group = '{
+        block(64'h4600, 6'd4, KindIjump, 1'b0, 64'h4700, 2'd0, 32'h33),
+        trap(64'h4700, 64'h9000, 7'h47, 2'd3, 32'h33)
+    };
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), ctl(0, 0, 1, 0, BarTrap, TgtNone, 1), '0,
+                 '0, 32'h1, 5'd1, 64'h4700, 64'h9000, 1'b0);
+    expected_payloads.push_back(payload(
+                                BarTrap, 64'h4700, group_time, 32'h33, 16'd0, 7'h47, 4'd0, 2'd3));
+    finish_scenario("trap handler in the second target slot");
+  endtask
+
+  // Every lane carries a barrier, so four payloads are written in lane
+  // order. The jump after the lane 1 sync is counted for the trap. The next
+  // group returns to the old context with a PMAP of lane 3's bit.
+  task automatic four_barriers();
+    record_t group[$];
+    logic [63:0] four_time;
+    group = '{
+        block(64'h9000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h40),
+        block(64'h9004, 6'd4, KindJump, 1'b0, 64'h9100, 2'd0, 32'h41),
+        trap(64'h9100, 64'ha000, 7'h02, 2'd3, 32'h42),
+        block(64'ha000, 6'd4, KindBranch, 1'b1, 64'ha100, 2'd1, 32'h43)
+    };
+    step(group);
+    four_time = group_time;
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), ctl(0, 0, 0, 0, BarSync, TgtNone, 0), ctl(
+                 0, 0, 0, 0, BarTrap, TgtNone, 0), ctl(1, 1, 0, 0, BarSync, TgtNone, 0), '0, '0,
+                 64'ha000, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h9000, four_time, 32'h40, 16'd0, 7'd0, ReasonContext, 2'd0));
+    expected_payloads.push_back(
+        payload(BarSync, 64'h9004, four_time, 32'h41, 16'd0, 7'd0, ReasonContext, 2'd0));
+    expected_payloads.push_back(payload(
+                                BarTrap, 64'h9100, four_time, 32'h42, 16'd1, 7'h02, 4'd0, 2'd3));
+    expected_payloads.push_back(
+        payload(BarSync, 64'ha000, four_time, 32'h43, 16'd0, 7'd0, ReasonContext, 2'd1));
+
+    group = '{block(64'ha100, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h33)};
+    step(group);
+    expect_entry(ctl(0, 0, 1, 0, BarSync, TgtNone, 0), '0, '0, '0, 32'h1, 5'd1, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'ha100, group_time, 32'h33, 16'd0, 7'd0, ReasonContext, 2'd0));
+    finish_scenario("four barriers in one group");
+  endtask
+
+  // With no takes, the 32 groups that each write an entry use every main
+  // credit, and the next ones are dropped. Once takes resume the overflow
+  // marker carries the open bit, the jump count of one and the next address
+  // of the last admitted group.
+  task automatic overflow();
+    record_t group[$];
+    logic [63:0] base;
+    idle(40);
+    drain = 1'b0;
+    for (int index = 1; index <= SBT_EVQ_DEPTH + 8; index++) begin
+      base = 64'h10000 + 64'(index) * 64'h100;
+      group = '{
+          block(base, 6'd4, KindIjump, 1'b0, base + 64'h40, 2'd0, 32'h33),
+          block(base + 64'h40, 6'd4, KindJump, 1'b0, base + 64'h100, 2'd0, 32'h33)
+      };
+      if (index == 1) begin
+        group.push_front(block(base - 64'h10, 6'd4, KindBranch, 1'b0, 64'h0, 2'd0, 32'h33));
+      end
+      step(group);
+      if (index == 1) begin
+        expect_entry(ctl(1, 0, 0, 0, BarNone, TgtNone, 0), ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0),
+                     '0, '0, '0, '0, base + 64'h40, '0, 1'b0);
+      end else if (index <= SBT_EVQ_DEPTH) begin
+        expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h40,
+                     '0, 1'b0);
+      end
+    end
+    idle(8);
+    drain = 1'b1;
+    expect_entry(ctl(0, 0, 1, 0, BarOvf, TgtNone, 0), '0, '0, '0, 32'h0, 5'd1, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(
+        BarOvf, 64'h10000 + 64'(SBT_EVQ_DEPTH + 1) * 64'h100, '0, '0, 16'd1, 7'd0, 4'd0, 2'd0));
+    idle(60);
+    if (ovf_count_gray !== 32'd1) fail($sformatf("overflow count %h", ovf_count_gray));
+
+    group = '{block(64'h30000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h33)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h30000, group_time, 32'h33, 16'd0, 7'd0, ReasonOverflow, 2'd0));
+    finish_scenario("overflow marker after a drop");
+  endtask
+
+  // A 0 bit and a direct jump are left open, so the stop marker carries a
+  // PMAP of one 0 bit, a JCOUNT of one and the jump's target.
+  task automatic flush_open_trace();
+    record_t group[$];
+    group = '{
+        block(64'h30004, 6'd4, KindBranch, 1'b0, 64'h0, 2'd0, 32'h33),
+        block(64'h30008, 6'd4, KindJump, 1'b0, 64'h30100, 2'd0, 32'h33)
+    };
+    step(group);
+    expect_entry(ctl(0, 0, 1, 0, BarStop, TgtNone, 0), '0, '0, '0, 32'h0, 5'd1, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(BarStop, 64'h30100, '0, '0, 16'd1, 7'd0, 4'd0, 2'd0));
+    idle(4);
+    disable_hart();
+    finish_scenario("flush with an open map and jump count");
+  endtask
+
+  // BMAP=1 closes a map at every bit, so all four lanes carry MAP and the
+  // entry keeps the first one. VA 39 sign-extends the return's target.
+  task automatic bmap_one();
+    record_t group[$];
+    enable(Va39, 1, 0);
+    group = '{block(64'h100, 6'd4, KindNone, 1'b0, '0, 2'd1, 32'h44)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h100, group_time, 32'h44, 16'd0, 7'd0, ReasonEnable, 2'd1));
+
+    group = '{
+        block(64'h104, 6'd4, KindBranch, 1'b1, 64'h200, 2'd1, 32'h44),
+        block(64'h200, 6'd4, KindBranch, 1'b0, 64'h300, 2'd1, 32'h44),
+        block(64'h204, 6'd4, KindBranch, 1'b1, 64'h300, 2'd1, 32'h44),
+        block(64'h300, 6'd4, KindBranch, 1'b1, 64'h400, 2'd1, 32'h44)
+    };
+    step(group);
+    expect_entry(ctl(1, 1, 0, 1, BarNone, TgtNone, 0), ctl(1, 0, 0, 1, BarNone, TgtNone, 0), ctl(
+                 1, 1, 0, 1, BarNone, TgtNone, 0), ctl(1, 1, 0, 1, BarNone, TgtNone, 0), 32'h1,
+                 5'd0, '0, '0, 1'b0);
+
+    group = '{block(64'h400, 6'd4, KindReturn, 1'b0, 64'h0000_0040_0000_0000, 2'd1, 32'h44)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarNone, TgtAddr, 0), '0, '0, '0, '0, '0, 64'hffff_ffc0_0000_0000,
+                 '0, 1'b0);
+
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(
+                                BarStop, 64'hffff_ffc0_0000_0000, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    idle(4);
+    disable_hart();
+    finish_scenario("BMAP=1 with four branches in one group");
+  endtask
+
+  // Three recoveries with the trace open. Each one charges the OVF of its
+  // marker and the SYNC of reason overflow of the next group, and nothing
+  // else, because the first group after the marker carries no other
+  // barrier.
+  task automatic recoveries();
+    record_t group[$];
+    logic [63:0] base;
+    logic [63:0] last_target;
+    logic [63:0] sync_start;
+    int charged_before;
+    int written_before;
+    int drops_before;
+    enable(Va48, 32, 0);
+    group = '{block(64'h60000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h70)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h60000, group_time, 32'h70, 16'd0, 7'd0, ReasonEnable, 2'd0));
+    for (int round = 0; round < 3; round++) begin
+      idle(40);
+      drain = 1'b0;
+      drops_before = drops;
+      for (int index = 1; index <= SBT_EVQ_DEPTH + 6; index++) begin
+        base = 64'h100000 * 64'(round + 1) + 64'(index) * 64'h100;
+        group = '{
+            block(base, 6'd4, KindIjump, 1'b0, base + 64'h40, 2'd0, 32'h70),
+            block(base + 64'h40, 6'd4, KindJump, 1'b0, base + 64'h100, 2'd0, 32'h70)
+        };
+        step(group);
+        if (index <= SBT_EVQ_DEPTH) begin
+          expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h40,
+                       '0, 1'b0);
+          last_target = base + 64'h100;
+        end
+      end
+      idle(8);
+      expect_count("groups dropped in the overflow", drops - drops_before, 6);
+      charged_before = bq_charged;
+      written_before = payload_count + int'(expected_payloads.size());
+      drain = 1'b1;
+      expect_entry(ctl(0, 0, 0, 0, BarOvf, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+      expected_payloads.push_back(payload(BarOvf, last_target, '0, '0, 16'd1, 7'd0, 4'd0, 2'd0));
+      idle(50);
+      sync_start = 64'h500000 + 64'(round) * 64'h1000;
+      group = '{block(sync_start, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h70)};
+      step(group);
+      expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+      expected_payloads.push_back(
+          payload(BarSync, sync_start, group_time, 32'h70, 16'd0, 7'd0, ReasonOverflow, 2'd0));
+      idle(8);
+      expect_count("payloads charged for a recovery", bq_charged - charged_before, 2);
+      expect_count("payloads expected for a recovery",
+                   payload_count + int'(expected_payloads.size()) - written_before, 2);
+    end
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(BarStop, sync_start + 64'h4, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0
+                                ));
+    disable_hart();
+    finish_scenario("three recoveries each charge OVF and the overflow sync");
+  endtask
+
+  // User-only filter. The main queue is filled while user code is traced,
+  // and kernel groups then arrive with no credit left. They trace nothing,
+  // so they are admitted and never dropped, also during the drop that a
+  // user group starts. The marker after a drop with the trace closed sends
+  // nothing, and the next user block takes the SYNC of reason overflow.
+  task automatic filtered_without_credit();
+    record_t group[$];
+    record_t kernel[$];
+    logic [63:0] base;
+    logic [63:0] last_target;
+    int drops_before;
+    int untraced_before;
+    int marks_before;
+    enable(Va48, 32, 0, 4'b0001);
+    drain = 1'b0;
+    drops_before = drops;
+    untraced_before = untraced_admits;
+    marks_before = ovf_marks;
+    group = '{block(64'h40000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h55)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h40000, group_time, 32'h55, 16'd0, 7'd0, ReasonEnable, 2'd0));
+    for (int index = 1; index <= SBT_EVQ_DEPTH - 2; index++) begin
+      base  = 64'h40000 + 64'(index) * 64'h100;
+      group = '{block(base, 6'd4, KindIjump, 1'b0, base + 64'h80, 2'd0, 32'h55)};
+      step(group);
+      expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h80, '0,
+                   1'b0);
+      last_target = base + 64'h80;
+    end
+
+    // The first kernel group closes the trace with the last main credit.
+    kernel = '{block(64'h80000, 6'd16, KindNone, 1'b0, '0, 2'd1, 32'h55)};
+    step(kernel);
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(payload(BarStop, last_target, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    repeat (5) step(kernel);
+    group = '{block(64'h41000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h55)};
+    step(group);
+    repeat (3) step(kernel);
+    step(group);
+    step(kernel);
+    idle(8);
+    expect_count("user groups dropped", drops - drops_before, 2);
+    expect_count("kernel groups dropped", untraced_drops, 0);
+    expect_count("kernel groups admitted without credit", untraced_admits - untraced_before, 9);
+
+    drain = 1'b1;
+    idle(20);
+    expect_count("overflow markers", ovf_marks - marks_before, 1);
+    group = '{block(64'h42000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h55)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h42000, group_time, 32'h55, 16'd0, 7'd0, ReasonOverflow, 2'd0));
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(BarStop, 64'h42004, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    idle(4);
+    disable_hart();
+    finish_scenario("filtered groups admitted without credit and never dropped");
+  endtask
+
+  // A context change and a trap in one group charge two payloads. The next
+  // groups follow back to back, so lane 0 is judged against the last
+  // context the group before left, once equal and once changed.
+  task automatic context_and_trap();
+    record_t group[$];
+    int charges_before;
+    enable(Va48, 32, 0);
+    charges_before = charges.size();
+    group = '{block(64'h5000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h60)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h5000, group_time, 32'h60, 16'd0, 7'd0, ReasonEnable, 2'd0));
+
+    group = '{
+        block(64'h5008, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h60),
+        block(64'h5010, 6'd4, KindBranch, 1'b1, 64'h5100, 2'd0, 32'h61),
+        trap(64'h5100, 64'h9000, 7'h08, 2'd3, 32'h62),
+        block(64'h9000, 6'd16, KindNone, 1'b0, '0, 2'd3, 32'h62)
+    };
+    step(group);
+    expect_entry('0, ctl(1, 1, 0, 0, BarSync, TgtNone, 0), ctl(0, 0, 1, 0, BarTrap, TgtNone, 0), '0,
+                 32'h1, 5'd1, 64'h9000, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h5010, group_time, 32'h61, 16'd0, 7'd0, ReasonContext, 2'd0));
+    expected_payloads.push_back(payload(
+                                BarTrap, 64'h5100, group_time, 32'h62, 16'd0, 7'h08, 4'd0, 2'd3));
+
+    group = '{block(64'h9010, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h62)};
+    step(group);
+    group = '{block(64'h9014, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h63)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(
+        payload(BarSync, 64'h9014, group_time, 32'h63, 16'd0, 7'd0, ReasonContext, 2'd3));
+    group = '{block(64'h9018, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h63)};
+    step(group);
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(BarStop, 64'h901c, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    idle(4);
+    disable_hart();
+    checks++;
+    if (charges.size() - charges_before != 4 || charges[charges_before] != 1 ||
+        charges[charges_before+1] != 2 || charges[charges_before+2] != 1 ||
+        charges[charges_before+3] != 1) begin
+      fail("barrier charges of the groups are not 1, 2, 1 and the stop marker's 1");
+    end
+    finish_scenario("context change and trap in one group");
+  endtask
+
+  // Stall mode with two trap records in every group and no takes. Each
+  // block changes context, so every lane writes a payload. The core
+  // presents in the two cycles after it sees stall, and no group may be
+  // dropped before STALL_LIMIT. Held past the limit, groups are dropped.
+  task automatic stall_two_traps();
+    record_t group[$];
+    logic [63:0] base;
+    int drops_before;
+    cfg_stall_limit = 16'd200;
+    enable(Va48, 8, 0, 4'hf, 1'b1);
+    loose = 1'b1;
+    stall_mode = 1'b1;
+    honour_stall = 1'b1;
+    longest_stall = 0;
+    drops_before = drops;
+    for (int round = 0; round < 2; round++) begin
+      drain = 1'b0;
+      for (int index = 0; index < 150; index++) begin
+        base = 64'h200000 + 64'(index) * 64'h100;
+        group = '{
+            block(base, 6'd8, KindBranch, 1'b0, base + 64'h40, 2'd0, 32'h77),
+            trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h78),
+            block(base + 64'h80, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h79),
+            trap(base + 64'h84, base + 64'h90, 7'h09, 2'd3, 32'h78)
+        };
+        step(group);
+      end
+      drain = 1'b1;
+      idle(80);
+    end
+    checks++;
+    if (longest_stall == 0) fail("stall never rose with no takes");
+    expect_count("groups dropped while the stall held", drops - drops_before, 0);
+
+    drain = 1'b0;
+    for (int index = 0; index < 260; index++) begin
+      base = 64'h300000 + 64'(index) * 64'h100;
+      group = '{
+          block(base, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h77),
+          trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h77)
+      };
+      step(group);
+    end
+    checks++;
+    if (drops == drops_before) fail("no drop with the stall held past STALL_LIMIT");
+    drain = 1'b1;
+    idle(80);
+    disable_hart();
+    idle(20);
+    checks++;
+    if (loose_payloads == 0 || loose_entries == 0) fail("no entries written in stall mode");
+    loose = 1'b0;
+    stall_mode = 1'b0;
+    honour_stall = 1'b0;
+    cfg_stall_limit = 16'd1024;
+    finish_scenario("stall mode with two traps a group drops nothing below the limit");
+  endtask
+
+  initial begin
+    repeat (3) @(negedge clk_core);
+    rst_core_n = 1'b1;
+    idle(4);
+
+    empty_session();
+    first_sync();
+    trap_record();
+    context_change();
+    return_stack();
+    pmap_lane_two();
+    trap_second_slot();
+    four_barriers();
+    overflow();
+    flush_open_trace();
+    bmap_one();
+    recoveries();
+    filtered_without_credit();
+    context_and_trap();
+    stall_two_traps();
+
+    idle(40);
+    checks++;
+    if (!fe_idle) fail("front end not idle after the last flush");
+
+    $display("frontend unit: %0d checks, %0d entries, %0d payloads, %0d mismatches", checks,
+             entry_count, payload_count, errors);
+    $display("frontend: %0d passed, %0d failed", passed, failed);
+    if (errors != 0 || passed == 0) begin
+      $fatal(1, "frontend unit test failed");
+    end
+    $finish;
+  end
+
+endmodule
