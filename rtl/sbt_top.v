@@ -59,7 +59,9 @@ module sbt_top #(
 
   localparam LANES = SBT_LANES * NUM_HARTS;
   localparam CFG_HART_W = SBT_FAB_CFG_HART_W;
-  localparam WIN_ADDR_W = $clog2(BUF_BYTES);
+  localparam CMP_ADDR_ALL_W = SBT_FAB_CMP_ADDR_N * SBT_FAB_CMP_ADDR_W;
+  localparam CMP_CTX_ALL_W = SBT_FAB_CMP_CTX_N * SBT_FAB_CMP_CTX_W;
+  localparam CMP_CTRL_W = SBT_FAB_CMP_CTRL_W;
 
   // CLOCKS AND RESETS
   input wire clk_core;
@@ -116,51 +118,25 @@ module sbt_top #(
   input wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
   input wire [SBT_FAB_AXI_ID_W-1:0] bid;
 
-  wire                                     rst_core_sync_n;
-  wire                                     rst_fabric_sync_n;
-  wire [                   SBT_TIME_W-1:0] time_count;
-  wire [         CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
-  wire [           SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
-  wire [        SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
-  wire [          SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
-  wire [                    NUM_HARTS-1:0] hart_enable_cmd;
-  wire [                    NUM_HARTS-1:0] hart_done;
-  wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count;
-  wire [                    NUM_HARTS-1:0] frame_valid;
-  wire [                    NUM_HARTS-1:0] frame_ready;
-  wire [        SBT_FRAME_W*NUM_HARTS-1:0] frame_data;
-  wire [                    NUM_HARTS-1:0] frame_entry;
-  wire                                     session_start;
-  wire                                     session_axi;
-  wire                                     session_wrap;
-  wire                                     fun_flush;
-  wire                                     fun_discard;
-  wire [   SBT_FAB_WEIGHT_W*NUM_HARTS-1:0] fun_weights;
-  wire                                     fun_idle;
-  wire                                     seg_valid;
-  wire                                     seg_ready;
-  wire [                  SBT_FRAME_W-1:0] seg_data;
-  wire                                     seg_last;
-  wire                                     sink_full;
-  wire                                     sink_wrapped;
-  wire [             SBT_FAB_OFFSET_W-1:0] sink_wptr;
-  wire                                     sram_seg_ready;
-  wire                                     sram_full;
-  wire                                     sram_wrapped;
-  wire [             SBT_FAB_OFFSET_W-1:0] sram_wptr;
-  wire                                     axi_seg_ready;
-  wire                                     axi_full;
-  wire                                     axi_wrapped;
-  wire                                     axi_err;
-  wire                                     axi_idle;
-  wire [             SBT_FAB_OFFSET_W-1:0] axi_wptr;
-  wire [             SBT_FAB_OFFSET_W-1:0] axi_iptr;
-  wire [             SBT_FAB_OFFSET_W-1:0] axi_err_addr;
-  wire [             SBT_FAB_OFFSET_W-1:0] sink_base;
-  wire [             SBT_FAB_OFFSET_W-1:0] sink_size;
-  wire                                     win_req;
-  wire                                     win_ack;
-  wire [           SBT_FAB_APB_DATA_W-1:0] win_data;
+  wire rst_core_sync_n;
+  wire rst_fabric_sync_n;
+  wire [SBT_TIME_W-1:0] time_count;
+  wire [CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
+  wire [SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
+  wire [SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
+  wire [SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
+  wire [CMP_ADDR_ALL_W*NUM_HARTS-1:0] cfg_cmp_addr;
+  wire [CMP_CTX_ALL_W*NUM_HARTS-1:0] cfg_ctx_value;
+  wire [CMP_CTX_ALL_W*NUM_HARTS-1:0] cfg_ctx_mask;
+  wire [CMP_CTRL_W*NUM_HARTS-1:0] cfg_cmp_ctrl;
+  wire [NUM_HARTS-1:0] hart_enable;
+  wire [NUM_HARTS-1:0] fabric_in_reset;
+  wire [SBT_FAB_FREE_W*NUM_HARTS-1:0] fifo_free;
+  wire [NUM_HARTS-1:0] fifo_wr_valid;
+  wire [SBT_WORD_W*NUM_HARTS-1:0] fifo_wr_data;
+  wire [NUM_HARTS-1:0] fifo_wr_entry;
+  wire [NUM_HARTS-1:0] enc_idle;
+  wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
 
   // RESETS
   sbt_reset_sync u_core_reset (
@@ -183,19 +159,10 @@ module sbt_top #(
       .time_count(time_count)
   );
 
-  // HARTS
+  // ENCODERS
   genvar hart;
   generate
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
-      wire                           hart_enable;
-      wire                           fabric_in_reset;
-      wire [     SBT_FAB_FREE_W-1:0] fifo_free;
-      wire                           fifo_wr_valid;
-      wire [         SBT_WORD_W-1:0] fifo_wr_data;
-      wire                           fifo_wr_entry;
-      wire                           enc_idle;
-      wire [SBT_FAB_OVF_COUNT_W-1:0] ovf_count_gray;
-
       sbt_encoder u_encoder (
           .clk_core       (clk_core),
           .rst_core_n     (rst_core_sync_n),
@@ -216,94 +183,48 @@ module sbt_top #(
           .cfg_sync_per   (cfg_sync_per),
           .cfg_stall_limit(cfg_stall_limit),
           .cfg_ovf_space  (cfg_ovf_space),
-          .hart_enable    (hart_enable),
-          .fabric_reset   (fabric_in_reset),
-          .fifo_free      (fifo_free),
-          .fifo_wr_valid  (fifo_wr_valid),
-          .fifo_wr_data   (fifo_wr_data),
-          .fifo_wr_entry  (fifo_wr_entry),
-          .enc_idle       (enc_idle),
-          .ovf_count_gray (ovf_count_gray)
-      );
-
-      sbt_enc_fifo u_fifo (
-          .clk_core      (clk_core),
-          .rst_core_n    (rst_core_sync_n),
-          .hart_enable   (hart_enable),
-          .fabric_reset  (fabric_in_reset),
-          .fifo_free     (fifo_free),
-          .fifo_wr_valid (fifo_wr_valid),
-          .fifo_wr_data  (fifo_wr_data),
-          .fifo_wr_entry (fifo_wr_entry),
-          .enc_idle      (enc_idle),
-          .ovf_count_gray(ovf_count_gray),
-          .clk_fabric    (clk_fabric),
-          .rst_fabric_n  (rst_fabric_sync_n),
-          .fifo_enable   (hart_enable_cmd[hart]),
-          .fifo_done     (hart_done[hart]),
-          .frame_valid   (frame_valid[hart]),
-          .frame_ready   (frame_ready[hart]),
-          .frame_data    (frame_data[hart*SBT_FRAME_W+:SBT_FRAME_W]),
-          .frame_entry   (frame_entry[hart]),
-          .ovf_count     (ovf_count[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
+          .cfg_cmp_addr   (cfg_cmp_addr[hart*CMP_ADDR_ALL_W+:CMP_ADDR_ALL_W]),
+          .cfg_ctx_value  (cfg_ctx_value[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
+          .cfg_ctx_mask   (cfg_ctx_mask[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
+          .cfg_cmp_ctrl   (cfg_cmp_ctrl[hart*CMP_CTRL_W+:CMP_CTRL_W]),
+          .hart_enable    (hart_enable[hart]),
+          .fabric_reset   (fabric_in_reset[hart]),
+          .fifo_free      (fifo_free[hart*SBT_FAB_FREE_W+:SBT_FAB_FREE_W]),
+          .fifo_wr_valid  (fifo_wr_valid[hart]),
+          .fifo_wr_data   (fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
+          .fifo_wr_entry  (fifo_wr_entry[hart]),
+          .enc_idle       (enc_idle[hart]),
+          .ovf_count_gray (ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
       );
     end
   endgenerate
 
-  // FUNNEL
-  // The system memory writer takes and drops segments itself after an error
-  // or when full, so only the on-chip buffer's full stops the funnel.
-  assign fun_discard = ~session_axi & sram_full;
-
-  sbt_funnel #(
-      .NUM_HARTS(NUM_HARTS)
-  ) u_funnel (
-      .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_sync_n),
-      .fun_start   (session_start),
-      .fun_flush   (fun_flush),
-      .fun_discard (fun_discard),
-      .fun_weights (fun_weights),
-      .fun_idle    (fun_idle),
-      .frame_valid (frame_valid),
-      .frame_ready (frame_ready),
-      .frame_data  (frame_data),
-      .frame_entry (frame_entry),
-      .seg_valid   (seg_valid),
-      .seg_ready   (seg_ready),
-      .seg_data    (seg_data),
-      .seg_last    (seg_last)
-  );
-
-  // ON-CHIP BUFFER
-  sbt_sram_sink #(
-      .BUF_BYTES(BUF_BYTES)
-  ) u_sram_sink (
-      .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_sync_n),
-      .sink_start  (session_start),
-      .sink_select (~session_axi),
-      .sink_wrap   (session_wrap),
-      .seg_valid   (seg_valid),
-      .seg_ready   (sram_seg_ready),
-      .seg_data    (seg_data),
-      .seg_last    (seg_last),
-      .sink_full   (sram_full),
-      .sink_wrapped(sram_wrapped),
-      .sink_wptr   (sram_wptr),
-      .win_req     (win_req),
-      .win_addr    (paddr[WIN_ADDR_W-1:2]),
-      .win_ack     (win_ack),
-      .win_data    (win_data)
-  );
-
-  // REGISTERS
-  sbt_regs #(
+  // FABRIC SIDE
+  sbt_fabric #(
       .NUM_HARTS(NUM_HARTS),
       .BUF_BYTES(BUF_BYTES)
-  ) u_regs (
+  ) u_fabric (
+      .clk_core       (clk_core),
+      .rst_core_n     (rst_core_sync_n),
       .clk_fabric     (clk_fabric),
       .rst_fabric_n   (rst_fabric_sync_n),
+      .hart_enable    (hart_enable),
+      .fabric_reset   (fabric_in_reset),
+      .fifo_free      (fifo_free),
+      .fifo_wr_valid  (fifo_wr_valid),
+      .fifo_wr_data   (fifo_wr_data),
+      .fifo_wr_entry  (fifo_wr_entry),
+      .enc_idle       (enc_idle),
+      .ovf_count_gray (ovf_count_gray),
+      .trigger        (trigger),
+      .cfg_hart       (cfg_hart),
+      .cfg_sync_per   (cfg_sync_per),
+      .cfg_stall_limit(cfg_stall_limit),
+      .cfg_ovf_space  (cfg_ovf_space),
+      .cfg_cmp_addr   (cfg_cmp_addr),
+      .cfg_ctx_value  (cfg_ctx_value),
+      .cfg_ctx_mask   (cfg_ctx_mask),
+      .cfg_cmp_ctrl   (cfg_cmp_ctrl),
       .paddr          (paddr),
       .psel           (psel),
       .penable        (penable),
@@ -313,77 +234,24 @@ module sbt_top #(
       .prdata         (prdata),
       .pready         (pready),
       .pslverr        (pslverr),
-      .cfg_hart       (cfg_hart),
-      .cfg_sync_per   (cfg_sync_per),
-      .cfg_stall_limit(cfg_stall_limit),
-      .cfg_ovf_space  (cfg_ovf_space),
-      .hart_enable    (hart_enable_cmd),
-      .hart_done      (hart_done),
-      .ovf_count      (ovf_count),
-      .session_start  (session_start),
-      .session_axi    (session_axi),
-      .session_wrap   (session_wrap),
-      .fun_flush      (fun_flush),
-      .fun_weights    (fun_weights),
-      .fun_idle       (fun_idle),
-      .sink_full      (sink_full),
-      .sink_wrapped   (sink_wrapped),
-      .sink_wptr      (sink_wptr),
-      .sink_err       (axi_err),
-      .sink_iptr      (axi_iptr),
-      .err_addr       (axi_err_addr),
-      .sink_idle      (axi_idle),
-      .sink_base      (sink_base),
-      .sink_size      (sink_size),
-      .win_req        (win_req),
-      .win_ack        (win_ack),
-      .win_data       (win_data)
+      .awvalid        (awvalid),
+      .awready        (awready),
+      .awaddr         (awaddr),
+      .awlen          (awlen),
+      .awsize         (awsize),
+      .awburst        (awburst),
+      .awid           (awid),
+      .awcache        (awcache),
+      .awprot         (awprot),
+      .wvalid         (wvalid),
+      .wready         (wready),
+      .wdata          (wdata),
+      .wstrb          (wstrb),
+      .wlast          (wlast),
+      .bvalid         (bvalid),
+      .bready         (bready),
+      .bresp          (bresp),
+      .bid            (bid)
   );
-
-  // SYSTEM MEMORY WRITER
-  sbt_axi_writer u_axi_writer (
-      .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_sync_n),
-      .sink_start  (session_start),
-      .sink_select (session_axi),
-      .sink_wrap   (session_wrap),
-      .sink_base   (sink_base),
-      .sink_size   (sink_size),
-      .seg_valid   (seg_valid & session_axi),
-      .seg_ready   (axi_seg_ready),
-      .seg_data    (seg_data),
-      .seg_last    (seg_last),
-      .awvalid     (awvalid),
-      .awready     (awready),
-      .awaddr      (awaddr),
-      .awlen       (awlen),
-      .awsize      (awsize),
-      .awburst     (awburst),
-      .awid        (awid),
-      .awcache     (awcache),
-      .awprot      (awprot),
-      .wvalid      (wvalid),
-      .wready      (wready),
-      .wdata       (wdata),
-      .wstrb       (wstrb),
-      .wlast       (wlast),
-      .bvalid      (bvalid),
-      .bready      (bready),
-      .bresp       (bresp),
-      .bid         (bid),
-      .sink_full   (axi_full),
-      .sink_wrapped(axi_wrapped),
-      .sink_err    (axi_err),
-      .sink_wptr   (axi_wptr),
-      .sink_iptr   (axi_iptr),
-      .err_addr    (axi_err_addr),
-      .sink_idle   (axi_idle)
-  );
-
-  // SINK SELECTION
-  assign seg_ready    = session_axi ? axi_seg_ready : sram_seg_ready;
-  assign sink_full    = session_axi ? axi_full : sram_full;
-  assign sink_wrapped = session_axi ? axi_wrapped : sram_wrapped;
-  assign sink_wptr    = session_axi ? axi_wptr : sram_wptr;
 
 endmodule

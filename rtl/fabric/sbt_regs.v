@@ -16,6 +16,11 @@ module sbt_regs (
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
+    cfg_cmp_addr,
+    cfg_ctx_value,
+    cfg_ctx_mask,
+    cfg_cmp_ctrl,
+    trig_pulse,
     hart_enable,
     hart_done,
     ovf_count,
@@ -62,6 +67,28 @@ module sbt_regs (
   localparam [SBT_FAB_OVF_SPACE_W-1:0] OVF_SPACE_MAX = SBT_FAB_OVF_SPACE_MAX;
   localparam [SBT_HART_CFG_BMAP_WIDTH-1:0] BMAP_MAX = SBT_FAB_BMAP_MAX;
   localparam [SBT_HART_CFG_RAS_WIDTH-1:0] RAS_MAX = SBT_FAB_RAS_MAX;
+  localparam CMP_ADDR_ALL_W = SBT_FAB_CMP_ADDR_N * SBT_FAB_CMP_ADDR_W;
+  localparam CMP_CTX_ALL_W = SBT_FAB_CMP_CTX_N * SBT_FAB_CMP_CTX_W;
+  localparam CMP_CTRL_W = SBT_FAB_CMP_CTRL_W;
+  localparam CMP_HART_LSB = $clog2(SBT_REG_CMP_ADDR0_LO_STRIDE);
+  localparam CMP_AREA_LSB = CMP_HART_LSB + SBT_FAB_HART_ID_W;
+  localparam CMP_AREA_W = SBT_FAB_REG_ADDR_W - CMP_AREA_LSB;
+  localparam [CMP_AREA_W-1:0] CMP_AREA = SBT_REG_CMP_ADDR0_LO[SBT_FAB_REG_ADDR_W-1:CMP_AREA_LSB];
+  localparam CMP_INDEX_W = CMP_HART_LSB - 2;
+  localparam CMP_BLOCK_WORDS = 1 << CMP_INDEX_W;
+  localparam ADDR0_LO_WORD = SBT_REG_CMP_ADDR0_LO[CMP_HART_LSB-1:2];
+  localparam ADDR0_HI_WORD = SBT_REG_CMP_ADDR0_HI[CMP_HART_LSB-1:2];
+  localparam ADDR1_LO_WORD = SBT_REG_CMP_ADDR1_LO[CMP_HART_LSB-1:2];
+  localparam ADDR1_HI_WORD = SBT_REG_CMP_ADDR1_HI[CMP_HART_LSB-1:2];
+  localparam ADDR2_LO_WORD = SBT_REG_CMP_ADDR2_LO[CMP_HART_LSB-1:2];
+  localparam ADDR2_HI_WORD = SBT_REG_CMP_ADDR2_HI[CMP_HART_LSB-1:2];
+  localparam ADDR3_LO_WORD = SBT_REG_CMP_ADDR3_LO[CMP_HART_LSB-1:2];
+  localparam ADDR3_HI_WORD = SBT_REG_CMP_ADDR3_HI[CMP_HART_LSB-1:2];
+  localparam CTX0_VALUE_WORD = SBT_REG_CMP_CTX0_VALUE[CMP_HART_LSB-1:2];
+  localparam CTX0_MASK_WORD = SBT_REG_CMP_CTX0_MASK[CMP_HART_LSB-1:2];
+  localparam CTX1_VALUE_WORD = SBT_REG_CMP_CTX1_VALUE[CMP_HART_LSB-1:2];
+  localparam CTX1_MASK_WORD = SBT_REG_CMP_CTX1_MASK[CMP_HART_LSB-1:2];
+  localparam CTRL_WORD = SBT_REG_CMP_CTRL[CMP_HART_LSB-1:2];
 
   input wire clk_fabric;
   input wire rst_fabric_n;
@@ -82,6 +109,11 @@ module sbt_regs (
   output wire [SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
   output wire [SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
   output wire [SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
+  output wire [CMP_ADDR_ALL_W*NUM_HARTS-1:0] cfg_cmp_addr;
+  output wire [CMP_CTX_ALL_W*NUM_HARTS-1:0] cfg_ctx_value;
+  output wire [CMP_CTX_ALL_W*NUM_HARTS-1:0] cfg_ctx_mask;
+  output wire [CMP_CTRL_W*NUM_HARTS-1:0] cfg_cmp_ctrl;
+  input wire [NUM_HARTS-1:0] trig_pulse;  // one cycle per trigger, synchronized
   output wire [NUM_HARTS-1:0] hart_enable;
   input wire [NUM_HARTS-1:0] hart_done;
   input wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count;
@@ -121,6 +153,7 @@ module sbt_regs (
   reg [REG_W-1:0] sbt_reg_size_lo;
   reg [REG_W-1:0] sbt_reg_size_hi;
   reg [HART_W-1:0] sbt_reg_hart_cfg[0:SBT_FAB_MAX_HARTS-1];  // absent harts keep the reset value
+  reg [NUM_HARTS-1:0] sbt_reg_trig_status;
 
   // TRANSFER STATE
   reg sbt_reg_taken;
@@ -130,6 +163,8 @@ module sbt_regs (
 
   // DECODE
   wire [SBT_FAB_MAX_HARTS-1:0] sbt_reg_hart_en_all;
+  wire [SBT_FAB_MAX_HARTS-1:0] sbt_reg_hart_done_all;
+  wire [SBT_FAB_MAX_HARTS-1:0] sbt_reg_hart_lock;
   wire sbt_reg_in_regs;
   wire sbt_reg_in_window;
   wire [WORD_W-1:0] sbt_reg_word;
@@ -137,6 +172,14 @@ module sbt_regs (
   wire sbt_reg_hart_present;
   wire sbt_reg_is_hart_cfg;
   wire sbt_reg_is_ovf_count;
+  wire [SBT_FAB_HART_ID_W-1:0] sbt_reg_cmp_hart;
+  wire sbt_reg_is_cmp;
+  wire [SBT_FAB_REG_ADDR_W-1:0] sbt_reg_cmp_offset;  // address of the word in hart 0's block
+  wire [CMP_INDEX_W-1:0] sbt_reg_cmp_index;
+  reg sbt_reg_cmp_mapped;
+  wire [REG_W*NUM_HARTS-1:0] sbt_reg_cmp_rdata;
+  wire sbt_reg_cmp_ctrl_ok;
+  wire [NUM_HARTS-1:0] sbt_reg_trig_clear;
   reg sbt_reg_mapped;
   reg sbt_reg_writable;
   reg [REG_W-1:0] sbt_reg_read_value;
@@ -156,11 +199,18 @@ module sbt_regs (
   // HART VECTORS
   generate
     if (NUM_HARTS < SBT_FAB_MAX_HARTS) begin : g_pad
-      assign sbt_reg_hart_en_all = {{(SBT_FAB_MAX_HARTS - NUM_HARTS) {1'b0}}, sbt_reg_hart_en};
+      assign sbt_reg_hart_en_all   = {{(SBT_FAB_MAX_HARTS - NUM_HARTS) {1'b0}}, sbt_reg_hart_en};
+      assign sbt_reg_hart_done_all = {{(SBT_FAB_MAX_HARTS - NUM_HARTS) {1'b1}}, hart_done};
     end else begin : g_full
-      assign sbt_reg_hart_en_all = sbt_reg_hart_en;
+      assign sbt_reg_hart_en_all   = sbt_reg_hart_en;
+      assign sbt_reg_hart_done_all = hart_done;
     end
   endgenerate
+
+  // HART_CFG and the comparators of a hart stay fixed from its enable until
+  // it has drained, so the encoder sees the values it sampled.
+  assign sbt_reg_hart_lock = ({SBT_FAB_MAX_HARTS{sbt_reg_en}} & sbt_reg_hart_en_all) |
+      {SBT_FAB_MAX_HARTS{sbt_reg_flush}} | ~sbt_reg_hart_done_all;
 
   // STATUS
   assign sbt_reg_all_done = &hart_done;
@@ -178,6 +228,30 @@ module sbt_regs (
   assign sbt_reg_is_ovf_count = (sbt_reg_word[WORD_W-1:SBT_FAB_HART_ID_W] ==
       OVF_COUNT_WORD[WORD_W-1:SBT_FAB_HART_ID_W]) & sbt_reg_hart_present;
   assign sbt_reg_ovf_value = ovf_count[sbt_reg_hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W];
+  assign sbt_reg_cmp_hart = paddr[CMP_HART_LSB+:SBT_FAB_HART_ID_W];
+  assign sbt_reg_is_cmp = (paddr[SBT_FAB_REG_ADDR_W-1:CMP_AREA_LSB] == CMP_AREA) &
+      ({1'b0, sbt_reg_cmp_hart} < HART_COUNT) & sbt_reg_cmp_mapped;
+  assign sbt_reg_cmp_index = paddr[CMP_HART_LSB-1:2];
+  assign sbt_reg_cmp_offset = {CMP_AREA, {SBT_FAB_HART_ID_W{1'b0}}, sbt_reg_cmp_index, 2'b00};
+
+  always @(*) begin
+    case (sbt_reg_cmp_offset)
+      SBT_REG_CMP_ADDR0_LO, SBT_REG_CMP_ADDR0_HI, SBT_REG_CMP_ADDR1_LO, SBT_REG_CMP_ADDR1_HI,
+      SBT_REG_CMP_ADDR2_LO, SBT_REG_CMP_ADDR2_HI, SBT_REG_CMP_ADDR3_LO, SBT_REG_CMP_ADDR3_HI,
+      SBT_REG_CMP_CTX0_VALUE, SBT_REG_CMP_CTX0_MASK, SBT_REG_CMP_CTX1_VALUE,
+      SBT_REG_CMP_CTX1_MASK, SBT_REG_CMP_CTRL:
+      sbt_reg_cmp_mapped = 1'b1;
+      default: sbt_reg_cmp_mapped = 1'b0;
+    endcase
+  end
+
+  // CMP_CTRL VALUE CHECK
+  // A pair in a range mode owns its high comparator, whose action must be off.
+  assign sbt_reg_cmp_ctrl_ok =
+      ~((pwdata[SBT_CMP_CTRL_RANGE01_LSB+:SBT_CMP_CTRL_RANGE01_WIDTH] != SBT_FAB_CMP_MODE_SINGLE) &
+        (pwdata[SBT_CMP_CTRL_ADDR1_LSB+:SBT_CMP_CTRL_ADDR1_WIDTH] != SBT_FAB_CMP_ACTION_OFF)) &
+      ~((pwdata[SBT_CMP_CTRL_RANGE23_LSB+:SBT_CMP_CTRL_RANGE23_WIDTH] != SBT_FAB_CMP_MODE_SINGLE) &
+        (pwdata[SBT_CMP_CTRL_ADDR3_LSB+:SBT_CMP_CTRL_ADDR3_WIDTH] != SBT_FAB_CMP_ACTION_OFF));
 
   // HART_CFG VALUE CHECK
   assign sbt_reg_cfg_value = pwdata[HART_W-1:0];
@@ -205,12 +279,18 @@ module sbt_regs (
       if (sbt_reg_is_hart_cfg) begin
         sbt_reg_mapped     = 1'b1;
         sbt_reg_writable   = 1'b1;
-        sbt_reg_locked     = (sbt_reg_en & sbt_reg_hart_en_all[sbt_reg_hart]) | sbt_reg_flush;
+        sbt_reg_locked     = sbt_reg_hart_lock[sbt_reg_hart];
         sbt_reg_bad_value  = ~sbt_reg_cfg_ok;
         sbt_reg_read_value = {{(REG_W - HART_W) {1'b0}}, sbt_reg_hart_cfg[sbt_reg_hart]};
       end else if (sbt_reg_is_ovf_count) begin
         sbt_reg_mapped     = 1'b1;
         sbt_reg_read_value = sbt_reg_ovf_value;
+      end else if (sbt_reg_is_cmp) begin
+        sbt_reg_mapped     = 1'b1;
+        sbt_reg_writable   = 1'b1;
+        sbt_reg_locked     = sbt_reg_hart_lock[sbt_reg_cmp_hart];
+        sbt_reg_bad_value  = (sbt_reg_cmp_offset == SBT_REG_CMP_CTRL) & ~sbt_reg_cmp_ctrl_ok;
+        sbt_reg_read_value = sbt_reg_cmp_rdata[sbt_reg_cmp_hart*REG_W+:REG_W];
       end else begin
         case ({
           sbt_reg_word, 2'b00
@@ -328,6 +408,11 @@ module sbt_regs (
           SBT_REG_ERR_ADDR_HI: begin
             sbt_reg_mapped     = 1'b1;
             sbt_reg_read_value = err_addr[2*REG_W-1:REG_W];
+          end
+          SBT_REG_TRIG_STATUS: begin
+            sbt_reg_mapped = 1'b1;
+            sbt_reg_writable = 1'b1;
+            sbt_reg_read_value[NUM_HARTS-1:0] = sbt_reg_trig_status;
           end
           default: begin
             sbt_reg_mapped = 1'b0;
@@ -456,8 +541,95 @@ module sbt_regs (
     end
   end
 
-  // OUTPUTS
+  // TRIGGER STATUS
+  // A pulse in the cycle of a clearing write wins, so no trigger is lost.
+  assign sbt_reg_trig_clear = {NUM_HARTS{sbt_reg_write & ({sbt_reg_word, 2'b00} ==
+      SBT_REG_TRIG_STATUS)}} & pwdata[NUM_HARTS-1:0];
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      sbt_reg_trig_status <= SBT_RST_TRIG_STATUS[NUM_HARTS-1:0];
+    end else begin
+      sbt_reg_trig_status <= (sbt_reg_trig_status & ~sbt_reg_trig_clear) | trig_pulse;
+    end
+  end
+
+  // COMPARATORS
   genvar hart_index;
+  generate
+    for (hart_index = 0; hart_index < NUM_HARTS; hart_index = hart_index + 1) begin : g_cmp
+      reg  [       CMP_ADDR_ALL_W-1:0] sbt_reg_cmp_addr;
+      reg  [        CMP_CTX_ALL_W-1:0] sbt_reg_ctx_value;
+      reg  [        CMP_CTX_ALL_W-1:0] sbt_reg_ctx_mask;
+      reg  [           CMP_CTRL_W-1:0] sbt_reg_cmp_ctrl;
+      reg  [REG_W*CMP_BLOCK_WORDS-1:0] sbt_reg_cmp_words;
+      wire                             sbt_reg_cmp_write;
+
+      assign sbt_reg_cmp_write = sbt_reg_write & sbt_reg_is_cmp & (sbt_reg_cmp_hart == hart_index);
+
+      always @(posedge clk_fabric or negedge rst_fabric_n) begin
+        if (!rst_fabric_n) begin
+          sbt_reg_cmp_addr <= {
+            SBT_RST_CMP_ADDR3_HI,
+            SBT_RST_CMP_ADDR3_LO,
+            SBT_RST_CMP_ADDR2_HI,
+            SBT_RST_CMP_ADDR2_LO,
+            SBT_RST_CMP_ADDR1_HI,
+            SBT_RST_CMP_ADDR1_LO,
+            SBT_RST_CMP_ADDR0_HI,
+            SBT_RST_CMP_ADDR0_LO
+          };
+          sbt_reg_ctx_value <= {SBT_RST_CMP_CTX1_VALUE, SBT_RST_CMP_CTX0_VALUE};
+          sbt_reg_ctx_mask <= {SBT_RST_CMP_CTX1_MASK, SBT_RST_CMP_CTX0_MASK};
+          sbt_reg_cmp_ctrl <= SBT_RST_CMP_CTRL[CMP_CTRL_W-1:0];
+        end else if (sbt_reg_cmp_write) begin
+          case (sbt_reg_cmp_offset)
+            SBT_REG_CMP_ADDR0_LO: sbt_reg_cmp_addr[0*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR0_HI: sbt_reg_cmp_addr[1*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR1_LO: sbt_reg_cmp_addr[2*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR1_HI: sbt_reg_cmp_addr[3*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR2_LO: sbt_reg_cmp_addr[4*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR2_HI: sbt_reg_cmp_addr[5*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR3_LO: sbt_reg_cmp_addr[6*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_ADDR3_HI: sbt_reg_cmp_addr[7*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_CTX0_VALUE: sbt_reg_ctx_value[0*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_CTX0_MASK: sbt_reg_ctx_mask[0*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_CTX1_VALUE: sbt_reg_ctx_value[1*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_CTX1_MASK: sbt_reg_ctx_mask[1*REG_W+:REG_W] <= pwdata;
+            SBT_REG_CMP_CTRL: sbt_reg_cmp_ctrl <= pwdata[CMP_CTRL_W-1:0];
+            default: ;
+          endcase
+        end
+      end
+
+      // The words sit in a vector by offset, so the read is a plain mux tree.
+      always @(*) begin
+        sbt_reg_cmp_words = {REG_W * CMP_BLOCK_WORDS{1'b0}};
+        sbt_reg_cmp_words[ADDR0_LO_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[0*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR0_HI_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[1*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR1_LO_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[2*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR1_HI_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[3*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR2_LO_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[4*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR2_HI_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[5*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR3_LO_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[6*REG_W+:REG_W];
+        sbt_reg_cmp_words[ADDR3_HI_WORD*REG_W+:REG_W] = sbt_reg_cmp_addr[7*REG_W+:REG_W];
+        sbt_reg_cmp_words[CTX0_VALUE_WORD*REG_W+:REG_W] = sbt_reg_ctx_value[0*REG_W+:REG_W];
+        sbt_reg_cmp_words[CTX0_MASK_WORD*REG_W+:REG_W] = sbt_reg_ctx_mask[0*REG_W+:REG_W];
+        sbt_reg_cmp_words[CTX1_VALUE_WORD*REG_W+:REG_W] = sbt_reg_ctx_value[1*REG_W+:REG_W];
+        sbt_reg_cmp_words[CTX1_MASK_WORD*REG_W+:REG_W] = sbt_reg_ctx_mask[1*REG_W+:REG_W];
+        sbt_reg_cmp_words[CTRL_WORD*REG_W+:CMP_CTRL_W] = sbt_reg_cmp_ctrl;
+      end
+
+      assign sbt_reg_cmp_rdata[hart_index*REG_W+:REG_W] =
+          sbt_reg_cmp_words[sbt_reg_cmp_index*REG_W+:REG_W];
+      assign cfg_cmp_addr[hart_index*CMP_ADDR_ALL_W+:CMP_ADDR_ALL_W] = sbt_reg_cmp_addr;
+      assign cfg_ctx_value[hart_index*CMP_CTX_ALL_W+:CMP_CTX_ALL_W] = sbt_reg_ctx_value;
+      assign cfg_ctx_mask[hart_index*CMP_CTX_ALL_W+:CMP_CTX_ALL_W] = sbt_reg_ctx_mask;
+      assign cfg_cmp_ctrl[hart_index*CMP_CTRL_W+:CMP_CTRL_W] = sbt_reg_cmp_ctrl;
+    end
+  endgenerate
+
+  // OUTPUTS
   generate
     for (hart_index = 0; hart_index < NUM_HARTS; hart_index = hart_index + 1) begin : g_hart
       assign cfg_hart[hart_index*HART_W+:HART_W] = sbt_reg_hart_cfg[hart_index];

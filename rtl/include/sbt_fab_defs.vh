@@ -8,6 +8,10 @@ localparam [SBT_FAB_DRAIN_W-1:0] SBT_FAB_DRAIN_SETTLE = 3'd4;  // core cycles be
 localparam SBT_FAB_FREE_W = 8;
 localparam SBT_FAB_STAGE_FRAMES = 2;
 localparam SBT_FAB_OVF_COUNT_W = 32;
+localparam SBT_FAB_RING_W = 3;  // twisted ring of a pulse crossing, six codes
+localparam SBT_FAB_RING_HOLD_W = 4;
+localparam [SBT_FAB_RING_HOLD_W-1:0] SBT_FAB_RING_HOLD = 4'd15;  // source cycles held down after reset
+localparam SBT_FAB_RING_ARM = 4;  // far-side cycles before the first compare
 
 // FRAMES AND SEGMENTS
 localparam SBT_FAB_HART_ID_W = 3;
@@ -45,6 +49,15 @@ localparam SBT_FAB_OVF_SPACE_MAX = 128;
 localparam SBT_FAB_BMAP_MAX = 32;
 localparam SBT_FAB_RAS_MAX = 32;
 localparam SBT_FAB_ADDR_ALIGN_W = 12;
+
+// COMPARATORS
+localparam SBT_FAB_CMP_ADDR_N = 4;
+localparam SBT_FAB_CMP_CTX_N = 2;
+localparam SBT_FAB_CMP_ADDR_W = 64;
+localparam SBT_FAB_CMP_CTX_W = 32;
+localparam SBT_FAB_CMP_CTRL_W = 16;
+localparam [1:0] SBT_FAB_CMP_ACTION_OFF = 2'd0;
+localparam [1:0] SBT_FAB_CMP_MODE_SINGLE = 2'd0;
 
 // AXI WRITE CHANNEL CONSTANTS
 localparam SBT_FAB_AXI_ADDR_W = 64;

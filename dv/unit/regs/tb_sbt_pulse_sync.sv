@@ -1,0 +1,244 @@
+`timescale 1ns / 1ps
+
+module tb_sbt_pulse_sync;
+
+  localparam int WIDTH = 8;
+  localparam realtime CORE_PERIOD = 1.667;
+  localparam int BOUND_CYCLES = 8;  // fabric cycles from a high trigger to the status bit
+
+  // DUT SIGNALS
+  logic             clk_src = 1'b0;
+  logic             rst_src_n = 1'b0;
+  logic [WIDTH-1:0] pulse_src = '0;
+  logic             clk_dst = 1'b0;
+  logic             rst_dst_n = 1'b0;
+  logic [WIDTH-1:0] pulse_dst;
+
+  sbt_pulse_sync #(
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk_src  (clk_src),
+      .rst_src_n(rst_src_n),
+      .pulse_src(pulse_src),
+      .clk_dst  (clk_dst),
+      .rst_dst_n(rst_dst_n),
+      .pulse_dst(pulse_dst)
+  );
+
+  // CLOCKS
+  // The fabric period follows the ratio under test, from 0.4 to 2.5 times
+  // the core frequency.
+  realtime dst_period = 2.5;
+  real ratios[6] = '{0.4, 0.5, 0.667, 1.0, 1.6, 2.5};
+
+  always #(CORE_PERIOD / 2) clk_src = ~clk_src;
+
+  initial begin
+    #($urandom_range(1, 2000) * 1ps);
+    forever #(dst_period / 2) clk_dst = ~clk_dst;
+  end
+
+  // STIMULUS
+  int unsigned density = 0;  // percent chance of a high cycle
+  int unsigned burst_left[WIDTH];
+  bit quiet = 1'b1;
+  int unsigned steps = 0;
+
+  always @(posedge clk_src) begin
+    #0.05;
+    for (int b = 0; b < WIDTH; b++) begin
+      bit high;
+      high = 1'b0;
+      if (!quiet && rst_src_n) begin
+        if (burst_left[b] != 0) begin
+          high = 1'b1;
+          burst_left[b]--;
+        end else if ($urandom_range(0, 99) < density) begin
+          high = 1'b1;
+          if ($urandom_range(0, 15) == 0) burst_left[b] = $urandom_range(1, 13);
+        end
+      end
+      pulse_src[b] <= high;
+    end
+  end
+
+  // SCOREBOARD
+  // Each high cycle must be followed by an output pulse within the bound. A
+  // pulse covers every earlier high cycle, because several steps can merge
+  // into one output pulse. An output pulse needs a high cycle within the
+  // bound before it.
+  realtime deadline[WIDTH][$];
+  realtime step_time[WIDTH][$];
+  realtime last_step[WIDTH];
+  bit checking = 1'b1;
+  int unsigned errors = 0;
+  int unsigned out_pulses = 0;
+  real worst_latency = 0.0;  // fabric cycles, single high cycles only
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  always @(posedge clk_src) begin
+    for (int b = 0; b < WIDTH; b++) begin
+      if (pulse_src[b] && rst_src_n) begin
+        steps++;
+        step_time[b].push_back($realtime);
+        deadline[b].push_back($realtime - CORE_PERIOD + BOUND_CYCLES * dst_period);
+        last_step[b] = $realtime;
+      end
+    end
+  end
+
+  always @(posedge clk_dst) begin
+    for (int b = 0; b < WIDTH; b++) begin
+      if (pulse_dst[b] && rst_dst_n) begin
+        out_pulses++;
+        if (checking && last_step[b] < $realtime - BOUND_CYCLES * dst_period - CORE_PERIOD)
+          fail($sformatf("bit %0d pulses with no trigger before it", b));
+        while (step_time[b].size() != 0 && step_time[b][0] < $realtime) begin
+          real latency;
+          latency = ($realtime - (step_time[b][0] - CORE_PERIOD)) / dst_period;
+          if (step_time[b].size() == 1 && latency > worst_latency) worst_latency = latency;
+          void'(step_time[b].pop_front());
+          void'(deadline[b].pop_front());
+        end
+      end
+      if (checking && deadline[b].size() != 0 && deadline[b][0] < $realtime) begin
+        fail($sformatf(
+             "bit %0d trigger at %0t not seen within %0d fabric cycles",
+             b,
+             step_time[b][0],
+             BOUND_CYCLES
+             ));
+        void'(step_time[b].pop_front());
+        void'(deadline[b].pop_front());
+      end
+    end
+  end
+
+  function automatic void forget();
+    for (int b = 0; b < WIDTH; b++) begin
+      step_time[b].delete();
+      deadline[b].delete();
+    end
+  endfunction
+
+  // PHASES
+  task automatic run(int unsigned cycles, int unsigned percent);
+    density = percent;
+    quiet   = 1'b0;
+    repeat (cycles) @(posedge clk_src);
+    quiet = 1'b1;
+  endtask
+
+  task automatic settle();
+    quiet = 1'b1;
+    #((BOUND_CYCLES + 2) * dst_period + 2 * CORE_PERIOD);
+  endtask
+
+  task automatic set_ratio(real ratio);
+    dst_period = CORE_PERIOD / ratio;
+    #(4 * dst_period);
+  endtask
+
+  // A core-domain reset with no trigger around it must not set anything.
+  // The release is synchronous, as from the reset synchronizer.
+  task automatic source_reset();
+    int pulses_before;
+    settle();
+    pulses_before = out_pulses;
+    #($urandom_range(1, 1667) * 1ps);
+    rst_src_n = 1'b0;
+    repeat ($urandom_range(1, 24)) @(posedge clk_src);
+    #0.05;
+    rst_src_n = 1'b1;
+    repeat (24) @(posedge clk_src);
+    settle();
+    if (out_pulses != pulses_before) fail("a core-side reset raised a pulse");
+  endtask
+
+  task automatic destination_reset(bit busy);
+    int pulses_before;
+    if (busy) begin
+      density = 40;
+      quiet   = 1'b0;
+    end else begin
+      settle();
+    end
+    #($urandom_range(1, 4000) * 1ps);
+    rst_dst_n = 1'b0;
+    checking  = 1'b0;
+    repeat ($urandom_range(1, 12)) @(posedge clk_dst);
+    quiet = 1'b1;
+    repeat (2) @(posedge clk_src);
+    @(posedge clk_dst);
+    #0.05;
+    forget();
+    rst_dst_n = 1'b1;
+    pulses_before = out_pulses;
+    settle();
+    if (out_pulses != pulses_before) fail("a fabric-side reset raised a pulse");
+    checking = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("trigger crossing unit test, seed %0d", seed);
+    for (int b = 0; b < WIDTH; b++) begin
+      burst_left[b] = 0;
+      last_step[b]  = -1.0e9;
+    end
+    #10;
+    rst_src_n = 1'b1;
+    #3;
+    rst_dst_n = 1'b1;
+    repeat (40) @(posedge clk_src);
+
+    foreach (ratios[r]) begin
+      set_ratio(ratios[r]);
+      run(400, 3);
+      settle();
+      run(400, 30);
+      settle();
+      run(200, 95);
+      settle();
+      source_reset();
+      run(300, 20);
+      settle();
+      destination_reset(1'b0);
+      run(300, 20);
+      settle();
+      destination_reset(1'b1);
+      run(300, 20);
+      settle();
+    end
+    repeat (6) begin
+      set_ratio(0.4 + 2.1 * $urandom_range(0, 1000) / 1000.0);
+      run(1000, $urandom_range(1, 60));
+      source_reset();
+      run(500, $urandom_range(1, 60));
+      settle();
+    end
+
+    $display("high cycles %0d, output pulses %0d, worst latency %0.2f fabric cycles", steps,
+             out_pulses, worst_latency);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("FAIL: time-out");
+    $fatal(1);
+  end
+
+endmodule

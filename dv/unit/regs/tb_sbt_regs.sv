@@ -1,0 +1,576 @@
+`timescale 1ns / 1ps
+
+module tb_sbt_regs;
+
+  parameter int NUM_HARTS = 8;
+  localparam int BUF_BYTES = 65536;
+  localparam int MAX_HARTS = 8;
+
+  // REGISTER MAP
+  localparam logic [16:0] REG_ID = 17'h000;
+  localparam logic [16:0] REG_CTRL = 17'h004;
+  localparam logic [16:0] REG_HART_EN = 17'h00c;
+  localparam logic [16:0] REG_TRIG_STATUS = 17'h048;
+  localparam logic [16:0] REG_HART_CFG = 17'h100;
+  localparam logic [16:0] REG_CMP = 17'h200;
+  localparam int CMP_STRIDE = 64;
+  localparam int CMP_WORDS = 13;  // 0x200 to 0x230 of each hart
+  localparam int CMP_CTRL_INDEX = 12;
+  localparam logic [31:0] CMP_CTRL_MASK = 32'h0000_ffff;
+  localparam logic [31:0] CTRL_EN = 32'h1;
+  localparam logic [31:0] CTRL_FLUSH = 32'h8;
+  localparam logic [31:0] ID_VALUE = 32'h5b7e_0100;
+  localparam logic [31:0] HART_CFG_RESET = 32'h0f00_1040;
+  localparam logic [31:0] HART_CFG_OTHER = 32'h0f10_8827;  // VA 39, BMAP 16, JTC 4, RAS 4
+
+  // DUT SIGNALS
+  logic                     clk_fabric = 1'b0;
+  logic                     rst_fabric_n = 1'b0;
+  logic [             16:0] paddr = '0;
+  logic                     psel = 1'b0;
+  logic                     penable = 1'b0;
+  logic                     pwrite = 1'b0;
+  logic [             31:0] pwdata = '0;
+  logic [              3:0] pstrb = '0;
+  logic [             31:0] prdata;
+  logic                     pready;
+  logic                     pslverr;
+  logic [ 29*NUM_HARTS-1:0] cfg_hart;
+  logic [             16:0] cfg_sync_per;
+  logic [             15:0] cfg_stall_limit;
+  logic [              7:0] cfg_ovf_space;
+  logic [256*NUM_HARTS-1:0] cfg_cmp_addr;
+  logic [ 64*NUM_HARTS-1:0] cfg_ctx_value;
+  logic [ 64*NUM_HARTS-1:0] cfg_ctx_mask;
+  logic [ 16*NUM_HARTS-1:0] cfg_cmp_ctrl;
+  logic [    NUM_HARTS-1:0] trig_pulse = '0;
+  logic [    NUM_HARTS-1:0] hart_enable;
+  logic [    NUM_HARTS-1:0] hart_done;
+  logic [ 32*NUM_HARTS-1:0] ovf_count = '0;
+  logic                     session_start;
+  logic                     session_axi;
+  logic                     session_wrap;
+  logic                     fun_flush;
+  logic [  4*NUM_HARTS-1:0] fun_weights;
+  logic                     fun_idle = 1'b1;
+  logic                     win_req;
+  logic                     win_ack = 1'b0;
+  logic [             63:0] sink_base;
+  logic [             63:0] sink_size;
+
+  sbt_regs #(
+      .NUM_HARTS(NUM_HARTS),
+      .BUF_BYTES(BUF_BYTES)
+  ) dut (
+      .clk_fabric     (clk_fabric),
+      .rst_fabric_n   (rst_fabric_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .cfg_hart       (cfg_hart),
+      .cfg_sync_per   (cfg_sync_per),
+      .cfg_stall_limit(cfg_stall_limit),
+      .cfg_ovf_space  (cfg_ovf_space),
+      .cfg_cmp_addr   (cfg_cmp_addr),
+      .cfg_ctx_value  (cfg_ctx_value),
+      .cfg_ctx_mask   (cfg_ctx_mask),
+      .cfg_cmp_ctrl   (cfg_cmp_ctrl),
+      .trig_pulse     (trig_pulse),
+      .hart_enable    (hart_enable),
+      .hart_done      (hart_done),
+      .ovf_count      (ovf_count),
+      .session_start  (session_start),
+      .session_axi    (session_axi),
+      .session_wrap   (session_wrap),
+      .fun_flush      (fun_flush),
+      .fun_weights    (fun_weights),
+      .fun_idle       (fun_idle),
+      .sink_full      (1'b0),
+      .sink_wrapped   (1'b0),
+      .sink_wptr      (64'h0),
+      .sink_err       (1'b0),
+      .sink_iptr      (64'h0),
+      .err_addr       (64'h0),
+      .sink_idle      (1'b1),
+      .sink_base      (sink_base),
+      .sink_size      (sink_size),
+      .win_req        (win_req),
+      .win_ack        (win_ack),
+      .win_data       (32'h0)
+  );
+
+  always #1.25 clk_fabric = ~clk_fabric;
+
+  // BUFFER WINDOW
+  always @(posedge clk_fabric) win_ack <= win_req & ~win_ack;
+
+  // HART DRAIN MODEL
+  // A hart reports done while it is not enabled and has drained. After its
+  // enable falls it drains for drain_cycles, or until drain_hold is released.
+  logic [NUM_HARTS-1:0] drain_hold = '0;
+  int unsigned drain_cycles = 6;
+  int unsigned drain_left[NUM_HARTS];
+  logic [NUM_HARTS-1:0] done_model = '1;
+
+  always @(posedge clk_fabric) begin
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      if (hart_enable[h]) begin
+        done_model[h] <= 1'b0;
+        drain_left[h] = drain_cycles;
+      end else if (drain_left[h] != 0) begin
+        drain_left[h] = drain_left[h] - 1;
+      end else if (!drain_hold[h]) begin
+        done_model[h] <= 1'b1;
+      end
+    end
+  end
+
+  assign hart_done = done_model;
+
+  // EXPECTED STATE
+  logic [31:0] exp_cmp[NUM_HARTS][CMP_WORDS];
+  logic [NUM_HARTS-1:0] exp_trig;
+  int unsigned errors = 0;
+  int unsigned transfers = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  function automatic logic [16:0] cmp_addr(int hart, int index);
+    return REG_CMP + 17'(CMP_STRIDE * hart + 4 * index);
+  endfunction
+
+  function automatic string cmp_name(int hart, int index);
+    string names[CMP_WORDS] = '{
+        "CMP_ADDR0_LO",
+        "CMP_ADDR0_HI",
+        "CMP_ADDR1_LO",
+        "CMP_ADDR1_HI",
+        "CMP_ADDR2_LO",
+        "CMP_ADDR2_HI",
+        "CMP_ADDR3_LO",
+        "CMP_ADDR3_HI",
+        "CMP_CTX0_VALUE",
+        "CMP_CTX0_MASK",
+        "CMP_CTX1_VALUE",
+        "CMP_CTX1_MASK",
+        "CMP_CTRL"
+    };
+    return $sformatf("%s[%0d]", names[index], hart);
+  endfunction
+
+  function automatic logic [31:0] word_mask(int index);
+    return index == CMP_CTRL_INDEX ? CMP_CTRL_MASK : 32'hffff_ffff;
+  endfunction
+
+  // A CMP_CTRL value is refused when a pair in a range mode gives its high
+  // comparator an action.
+  function automatic bit ctrl_refused(logic [31:0] value);
+    return (value[13:12] != 2'd0 && value[3:2] != 2'd0) ||
+        (value[15:14] != 2'd0 && value[7:6] != 2'd0);
+  endfunction
+
+  function automatic logic [31:0] random_ctrl();
+    logic [31:0] value;
+    do value = $urandom; while (ctrl_refused(value));
+    return value;
+  endfunction
+
+  // APB
+  // Signals change on the falling edge. A pulse vector can be applied in the
+  // access cycle, which is the cycle the transfer takes effect.
+  task automatic transfer(input bit write, input logic [16:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit error,
+                          input logic [NUM_HARTS-1:0] access_pulse = '0);
+    int waited = 0;
+    @(negedge clk_fabric);
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk_fabric);
+    penable = 1'b1;
+    trig_pulse = access_pulse;
+    #0.1;
+    if (!pready) fail($sformatf("register transfer at 0x%05h waits", addr));
+    while (!pready && waited < 16) begin
+      @(negedge clk_fabric);
+      trig_pulse = '0;
+      #0.1;
+      waited++;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk_fabric);
+    psel = 1'b0;
+    penable = 1'b0;
+    trig_pulse = '0;
+    transfers++;
+  endtask
+
+  task automatic write_ok(logic [16:0] addr, logic [31:0] data, string what,
+                          logic [NUM_HARTS-1:0] access_pulse = '0);
+    logic [31:0] rdata;
+    bit error;
+    transfer(1'b1, addr, data, 4'hf, rdata, error, access_pulse);
+    if (error) fail($sformatf("write of %s (0x%05h) refused", what, addr));
+  endtask
+
+  task automatic write_refused(logic [16:0] addr, logic [31:0] data, string what,
+                               logic [3:0] strb = 4'hf);
+    logic [31:0] rdata;
+    bit error;
+    transfer(1'b1, addr, data, strb, rdata, error);
+    if (!error) fail($sformatf("write of %s (0x%05h) accepted", what, addr));
+  endtask
+
+  task automatic read_check(logic [16:0] addr, logic [31:0] expected, string what);
+    logic [31:0] rdata;
+    bit error;
+    transfer(1'b0, addr, '0, 4'h0, rdata, error);
+    if (error) fail($sformatf("read of %s (0x%05h) refused", what, addr));
+    else if (rdata !== expected)
+      fail($sformatf("%s reads 0x%08h, expected 0x%08h", what, rdata, expected));
+  endtask
+
+  task automatic read_refused(logic [16:0] addr, string what);
+    logic [31:0] rdata;
+    bit error;
+    transfer(1'b0, addr, '0, 4'h0, rdata, error);
+    if (!error) fail($sformatf("read of %s (0x%05h) accepted", what, addr));
+    if (rdata !== 32'h0) fail($sformatf("refused read of %s returns 0x%08h", what, rdata));
+  endtask
+
+  // CHECKS
+  task automatic check_outputs(string when);
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int i = 0; i < 4; i++) begin
+        if (cfg_cmp_addr[h*256+i*64+:64] !== {exp_cmp[h][2*i+1], exp_cmp[h][2*i]})
+          fail($sformatf(
+               "%s: cfg_cmp_addr of hart %0d comparator %0d is 0x%016h",
+               when,
+               h,
+               i,
+               cfg_cmp_addr[h*256+i*64+:64]
+               ));
+      end
+      for (int j = 0; j < 2; j++) begin
+        if (cfg_ctx_value[h*64+j*32+:32] !== exp_cmp[h][8+2*j])
+          fail($sformatf("%s: cfg_ctx_value of hart %0d comparator %0d", when, h, j));
+        if (cfg_ctx_mask[h*64+j*32+:32] !== exp_cmp[h][9+2*j])
+          fail($sformatf("%s: cfg_ctx_mask of hart %0d comparator %0d", when, h, j));
+      end
+      if (cfg_cmp_ctrl[h*16+:16] !== exp_cmp[h][CMP_CTRL_INDEX][15:0])
+        fail($sformatf("%s: cfg_cmp_ctrl of hart %0d is 0x%04h", when, h, cfg_cmp_ctrl[h*16+:16]));
+    end
+  endtask
+
+  task automatic check_all_reads(string when);
+    for (int h = 0; h < NUM_HARTS; h++)
+      for (int i = 0; i < CMP_WORDS; i++)
+        read_check(cmp_addr(h, i), exp_cmp[h][i], $sformatf("%s %s", when, cmp_name(h, i)));
+    read_check(REG_TRIG_STATUS, 32'(exp_trig), $sformatf("%s TRIG_STATUS", when));
+  endtask
+
+  function automatic void expect_reset();
+    for (int h = 0; h < NUM_HARTS; h++) for (int i = 0; i < CMP_WORDS; i++) exp_cmp[h][i] = '0;
+    exp_trig = '0;
+  endfunction
+
+  task automatic fabric_reset();
+    @(negedge clk_fabric);
+    rst_fabric_n = 1'b0;
+    repeat ($urandom_range(1, 4)) @(negedge clk_fabric);
+    rst_fabric_n = 1'b1;
+    expect_reset();
+  endtask
+
+  task automatic write_all_random(int hart);
+    for (int i = 0; i < CMP_WORDS; i++) begin
+      logic [31:0] value;
+      value = i == CMP_CTRL_INDEX ? random_ctrl() : $urandom;
+      write_ok(cmp_addr(hart, i), value, cmp_name(hart, i));
+      exp_cmp[hart][i] = value & word_mask(i);
+    end
+  endtask
+
+  task automatic pulse(logic [NUM_HARTS-1:0] bits);
+    @(negedge clk_fabric);
+    trig_pulse = bits;
+    @(negedge clk_fabric);
+    trig_pulse = '0;
+    exp_trig   = exp_trig | bits;
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    read_check(REG_ID, ID_VALUE, "ID");
+    check_all_reads("reset");
+    check_outputs("reset");
+  endtask
+
+  task automatic test_unmapped();
+    // Words past CMP_CTRL in every block, and every word of absent harts
+    for (int h = 0; h < MAX_HARTS; h++) begin
+      for (int i = 0; i < CMP_STRIDE / 4; i++) begin
+        if (h < NUM_HARTS && i < CMP_WORDS) continue;
+        read_refused(cmp_addr(h, i), $sformatf("unmapped comparator word %0d of hart %0d", i, h));
+        write_refused(cmp_addr(h, i), $urandom, $sformatf(
+                      "unmapped comparator word %0d of hart %0d", i, h));
+      end
+    end
+    read_refused(17'h0004c, "word after TRIG_STATUS");
+    read_refused(17'h001fc, "word below the comparators");
+    read_refused(17'h00400, "word above the comparators");
+
+    // Bits 1:0 not zero and partial strobes
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      int i = $urandom_range(0, CMP_WORDS - 1);
+      for (int offset = 1; offset < 4; offset++) begin
+        read_refused(cmp_addr(h, i) + 17'(offset), $sformatf("misaligned %s", cmp_name(h, i)));
+        write_refused(cmp_addr(h, i) + 17'(offset), $urandom, $sformatf(
+                      "misaligned %s", cmp_name(h, i)));
+      end
+      write_refused(cmp_addr(h, i), i == CMP_CTRL_INDEX ? random_ctrl() : $urandom, $sformatf(
+                    "%s with strobe 0111", cmp_name(h, i)), 4'b0111);
+      write_refused(cmp_addr(h, i), i == CMP_CTRL_INDEX ? random_ctrl() : $urandom, $sformatf(
+                    "%s with strobe 1000", cmp_name(h, i)), 4'b1000);
+    end
+    pulse('1);
+    write_refused(REG_TRIG_STATUS, '1, "TRIG_STATUS with strobe 0001", 4'b0001);
+    write_refused(REG_TRIG_STATUS + 17'h2, '1, "misaligned TRIG_STATUS");
+    check_all_reads("after refusals");
+    check_outputs("after refusals");
+  endtask
+
+  task automatic test_read_back();
+    for (int h = 0; h < NUM_HARTS; h++) write_all_random(h);
+    check_all_reads("read back");
+    check_outputs("read back");
+
+    // CMP_CTRL keeps bits 15:0 only
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      logic [31:0] value;
+      value = random_ctrl() | 32'hffff_0000;
+      write_ok(cmp_addr(h, CMP_CTRL_INDEX), value, cmp_name(h, CMP_CTRL_INDEX));
+      exp_cmp[h][CMP_CTRL_INDEX] = value & CMP_CTRL_MASK;
+      read_check(cmp_addr(h, CMP_CTRL_INDEX), exp_cmp[h][CMP_CTRL_INDEX], cmp_name(h, CMP_CTRL_INDEX
+                 ));
+    end
+    check_outputs("upper CMP_CTRL bits");
+  endtask
+
+  // Every CMP_CTRL code on one hart, a sample on the others.
+  task automatic test_ctrl_codes();
+    int hart;
+    int refused = 0;
+    hart = $urandom_range(0, NUM_HARTS - 1);
+    for (int code = 0; code < 65536; code++) begin
+      logic [31:0] rdata;
+      bit error;
+      logic [31:0] value;
+      value = {16'($urandom), 16'(code)};
+      transfer(1'b1, cmp_addr(hart, CMP_CTRL_INDEX), value, 4'hf, rdata, error);
+      if (error != ctrl_refused(value))
+        fail($sformatf("CMP_CTRL 0x%04h %s", code, error ? "refused" : "accepted"));
+      if (!ctrl_refused(value)) exp_cmp[hart][CMP_CTRL_INDEX] = value & CMP_CTRL_MASK;
+      else refused++;
+      if (cfg_cmp_ctrl[hart*16+:16] !== exp_cmp[hart][CMP_CTRL_INDEX][15:0])
+        fail($sformatf("cfg_cmp_ctrl 0x%04h after code 0x%04h", cfg_cmp_ctrl[hart*16+:16], code));
+      if (code % 4096 == 0)
+        read_check(cmp_addr(hart, CMP_CTRL_INDEX), exp_cmp[hart][CMP_CTRL_INDEX], cmp_name(
+                   hart, CMP_CTRL_INDEX));
+    end
+    // A pair accepts 7 of its 16 combinations of mode and high action, and
+    // the other eight bits are free.
+    if (refused != 65536 - 7 * 7 * 256) fail($sformatf("%0d CMP_CTRL codes refused", refused));
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int n = 0; n < 64; n++) begin
+        logic [31:0] value;
+        value = $urandom;
+        if (ctrl_refused(value)) begin
+          write_refused(cmp_addr(h, CMP_CTRL_INDEX), value, cmp_name(h, CMP_CTRL_INDEX));
+        end else begin
+          write_ok(cmp_addr(h, CMP_CTRL_INDEX), value, cmp_name(h, CMP_CTRL_INDEX));
+          exp_cmp[h][CMP_CTRL_INDEX] = value & CMP_CTRL_MASK;
+        end
+      end
+    end
+    check_all_reads("CMP_CTRL codes");
+    check_outputs("CMP_CTRL codes");
+  endtask
+
+  // Every comparator word of a hart, and its HART_CFG, while it is locked.
+  task automatic expect_locked(int hart, string why);
+    for (int i = 0; i < CMP_WORDS; i++)
+      write_refused(cmp_addr(hart, i), i == CMP_CTRL_INDEX ? random_ctrl() : ~exp_cmp[hart][i],
+                    $sformatf("%s %s", cmp_name(hart, i), why));
+    write_refused(REG_HART_CFG + 17'(4 * hart), HART_CFG_OTHER, $sformatf(
+                  "HART_CFG[%0d] %s", hart, why));
+  endtask
+
+  task automatic expect_open(int hart, string why);
+    for (int i = 0; i < CMP_WORDS; i++) begin
+      logic [31:0] value;
+      value = i == CMP_CTRL_INDEX ? random_ctrl() : $urandom;
+      write_ok(cmp_addr(hart, i), value, $sformatf("%s %s", cmp_name(hart, i), why));
+      exp_cmp[hart][i] = value & word_mask(i);
+    end
+  endtask
+
+  task automatic test_locks();
+    int hart;
+    logic [NUM_HARTS-1:0] enabled;
+    hart = $urandom_range(0, NUM_HARTS - 1);
+    enabled = NUM_HARTS'(1) << hart;
+    if (NUM_HARTS > 2) enabled[(hart+2)%NUM_HARTS] = 1'b1;
+
+    // Enabled harts refuse, the others accept.
+    write_ok(REG_HART_EN, 32'(enabled), "HART_EN");
+    write_ok(REG_CTRL, CTRL_EN, "CTRL.EN");
+    repeat (4) @(negedge clk_fabric);
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      if (enabled[h]) expect_locked(h, "while enabled");
+      else expect_open(h, "while another hart is enabled");
+    end
+    pulse(enabled);
+    write_ok(REG_TRIG_STATUS, 32'(enabled), "TRIG_STATUS while enabled");
+    exp_trig = exp_trig & ~enabled;
+    check_all_reads("enabled");
+
+    // A hart whose enable fell stays locked until it has drained.
+    drain_hold[hart] = 1'b1;
+    write_ok(REG_HART_EN, 32'(enabled) & ~(32'(1) << hart), "HART_EN");
+    repeat (16) @(negedge clk_fabric);
+    expect_locked(hart, "while draining");
+    drain_hold[hart] = 1'b0;
+    repeat (4) @(negedge clk_fabric);
+    expect_open(hart, "after the drain");
+    write_ok(REG_HART_CFG + 17'(4 * hart), HART_CFG_OTHER, "HART_CFG after the drain");
+    read_check(REG_HART_CFG + 17'(4 * hart), HART_CFG_OTHER, "HART_CFG after the drain");
+
+    // Every hart is locked while a flush is in progress.
+    fun_idle = 1'b0;
+    write_ok(REG_CTRL, CTRL_FLUSH, "CTRL.FLUSH");
+    repeat (20) @(negedge clk_fabric);
+    for (int h = 0; h < NUM_HARTS; h++) expect_locked(h, "during a flush");
+    pulse('1);
+    write_ok(REG_TRIG_STATUS, 32'hffff_ffff, "TRIG_STATUS during a flush");
+    exp_trig = '0;
+    fun_idle = 1'b1;
+    repeat (8) @(negedge clk_fabric);
+    read_check(REG_CTRL, 32'h0, "CTRL after the flush");
+    for (int h = 0; h < NUM_HARTS; h++) expect_open(h, "after the flush");
+    write_ok(REG_HART_EN, 32'h0, "HART_EN");
+    check_all_reads("locks");
+    check_outputs("locks");
+  endtask
+
+  task automatic test_trigger_status();
+    logic [NUM_HARTS-1:0] bits;
+
+    // Set, write 0, write 1
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      pulse(NUM_HARTS'(1) << h);
+      read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after a pulse");
+    end
+    write_ok(REG_TRIG_STATUS, 32'h0, "TRIG_STATUS write of 0");
+    read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after a write of 0");
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      write_ok(REG_TRIG_STATUS, 32'(1) << h, "TRIG_STATUS clear");
+      exp_trig[h] = 1'b0;
+      read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after one clear");
+    end
+
+    // Bits of absent harts read 0
+    pulse('1);
+    write_ok(REG_TRIG_STATUS, 32'hffff_ff00, "TRIG_STATUS clear of absent harts");
+    read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS with every hart set");
+
+    // A set and a clear in one cycle leave the bit set.
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      write_ok(REG_TRIG_STATUS, 32'(1) << h, "TRIG_STATUS clear with a pulse", NUM_HARTS'(1) << h);
+      read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after a clear met a pulse");
+    end
+    bits = NUM_HARTS'($urandom);
+    write_ok(REG_TRIG_STATUS, 32'hffff_ffff, "TRIG_STATUS clear of all with pulses", bits);
+    exp_trig = bits;
+    read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after a full clear met pulses");
+
+    // Random pulses and clears
+    for (int n = 0; n < 400; n++) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: pulse(NUM_HARTS'($urandom));
+        1: begin
+          logic [31:0] value;
+          value = $urandom;
+          bits  = $urandom_range(0, 1) != 0 ? NUM_HARTS'($urandom) : '0;
+          write_ok(REG_TRIG_STATUS, value, "TRIG_STATUS random clear", bits);
+          exp_trig = (exp_trig & ~value[NUM_HARTS-1:0]) | bits;
+        end
+        2: read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS random read");
+        default: repeat ($urandom_range(1, 5)) @(negedge clk_fabric);
+      endcase
+    end
+    read_check(REG_TRIG_STATUS, 32'(exp_trig), "TRIG_STATUS after random traffic");
+  endtask
+
+  // A fabric reset clears every new register, and a transfer set up in the
+  // first cycle after it completes normally.
+  task automatic test_reset();
+    for (int h = 0; h < NUM_HARTS; h++) write_all_random(h);
+    pulse('1);
+    fabric_reset();
+    check_outputs("right after reset");
+    read_check(cmp_addr(NUM_HARTS - 1, CMP_CTRL_INDEX), 32'h0, "first transfer after reset");
+    check_all_reads("after reset");
+    read_check(REG_HART_CFG, HART_CFG_RESET, "HART_CFG after reset");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("register unit test, %0d harts, seed %0d", NUM_HARTS, seed);
+    for (int h = 0; h < NUM_HARTS; h++) drain_left[h] = 0;
+    expect_reset();
+    repeat (3) @(negedge clk_fabric);
+    rst_fabric_n = 1'b1;
+
+    test_reset_values();
+    test_read_back();
+    test_unmapped();
+    test_trigger_status();
+    test_locks();
+    test_ctrl_codes();
+    test_reset();
+
+    $display("transfers %0d", transfers);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $display("FAIL: time-out");
+    $fatal(1);
+  end
+
+endmodule
