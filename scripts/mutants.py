@@ -220,6 +220,9 @@ def candidate_lines(path):
             continue
         if re.match(r"^(localparam|parameter|input|output|inout)\b", stripped):
             continue
+        # A changed loop header hangs elaboration instead of making a logic fault.
+        if re.match(r"^for\s*\(", stripped):
+            continue
         yield number, text.strip(), code, in_reset
 
 
