@@ -19,19 +19,26 @@ against every lane of the group in stage 4, which keeps the 32-bit compare
 out of the admission loop. The address-range filter and the comparators
 belong in ``sbt_filter``, with their magnitude compares split over stages
 1 and 2 and their start, stop and trigger state in stage 3, which every
-presented group passes whether it is admitted or not. The front end
+presented group passes whether it is admitted or not. The state a group
+leaves is carried to stage 4 and handed back to stage 3 only when stage 4
+admits or drops the group, so groups of a disabled hart change nothing.
+The overflow marker reads the state as the groups before it left it, and
+``trigger`` is the stage 4 match of a group that is admitted or dropped,
+which puts it 4 cycles after the retire port. The front end
 writes one main entry for each group or marker that sends anything, and
 one barrier payload for each SYNC, TRAP, STOP and OVF packet.
 
 =====  ==========================  =========================================
 stage  unit                        work
 =====  ==========================  =========================================
-1      ``sbt_ingress``             records registered, low half of the
-                                   fall-through add
-2      ``sbt_ingress``,            high half of the fall-through add,
-       ``sbt_filter``              privilege filter
-3      ``sbt_filter``,             traced lanes, lane 0 context compares
-       ``sbt_sync``
+1      ``sbt_ingress``,            records registered, low half of the
+       ``sbt_filter``              fall-through add, low half of the
+                                   comparator subtracts, context and
+                                   privilege compares
+2      ``sbt_ingress``,            high half of the fall-through add, high
+       ``sbt_filter``              half of the comparator compares
+3      ``sbt_filter``,             matches, range filter, start/stop walk,
+       ``sbt_sync``                traced lanes, lane 0 context compares
 4      ``sbt_ingress``             lane walk, demand, admission, markers,
                                    credits and stall
 5      ``sbt_sync``                periodic placement, barriers, return-stack
@@ -56,7 +63,7 @@ clk_core          in    1      core clock
 rst_core_n        in    1      synchronized core-domain reset
 rt_*              in           the hart's four retire lanes, as at ``sbt_top``
 stall             out   1      stall request to the core
-trigger           out   1      comparator trigger, 0 in this build
+trigger           out   1      comparator trigger, one pulse per matching group
 time_count        in    64     binary timebase from ``sbt_timebase``
 cfg_hart          in    29     HART_CFG of the hart, quasi-static
 cfg_sync_per      in    17     SYNC_PER, quasi-static
@@ -118,7 +125,9 @@ and FLUSH (``SBT_ME_*``). A lane writes, in order, the PMAP, the JCOUNT,
 PAD bytes to the next frame boundary when the barrier is an aligned SYNC,
 the barrier packet, the MAP and the target packet. After the last lane of
 an entry with FLUSH set, the packer pads to the next frame boundary. A
-marker uses lane 0 only. An entry with FLUSH and nothing else only pads.
+marker uses lane 0 only, except that an OVF met with the start/stop state
+off is followed by a STOP in lane 1 with the same address. An entry with
+FLUSH and nothing else only pads.
 
 The front end writes an entry only when it sends a packet or moves the
 reference, so a group whose branches close no map takes no entry and its

@@ -16,6 +16,7 @@ module sbt_ingress_sva (
     input logic        sbt_ing_drop_s4,
     input logic        sbt_ing_mark_ovf_s4,
     input logic        sbt_ing_mark_stop_s4,
+    input logic        sbt_ing_ovf_stop_s4,
     input logic        sbt_ing_restart_s1,
     input logic        sbt_ing_en_rise_s4,
     input logic        sbt_ing_untraced_s4,
@@ -140,7 +141,14 @@ module sbt_ingress_sva (
                    sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS && fifo_free >= sbt_ing_ovf_space);
   a_marker_demand :
   assert property (sbt_ing_mark_ovf_s4 || sbt_ing_mark_stop_s4 |->
-                   int'(sbt_ing_bq_charge_s4) == int'(sbt_ing_open_q));
+                   int'(sbt_ing_bq_charge_s4) ==
+                   int'(sbt_ing_open_q) + int'(sbt_ing_ovf_stop_s4));
+  // A STOP owed at an overflow marker follows its OVF in lane 1.
+  a_ovf_stop_lane :
+  assert property (sbt_ing_ovf_stop_s4 |->
+                   sbt_ing_mark_ovf_s4 && sbt_ing_open_q && sbt_ing_bar_s4[5:0] == {
+                     SBT_BAR_STOP, SBT_BAR_OVF
+                   });
 
   // DROP STATE
   a_drop_starts_without_credit :
@@ -177,6 +185,8 @@ module sbt_ingress_sva (
   cover property (sbt_ing_mark_ovf_s4);
   c_ovf_marker_closed :
   cover property (sbt_ing_mark_ovf_s4 && !sbt_ing_open_q);
+  c_ovf_stop :
+  cover property (sbt_ing_ovf_stop_s4);
   c_stop_marker :
   cover property (sbt_ing_mark_stop_s4);
   c_untraced_while_dropping :
@@ -532,6 +542,7 @@ bind sbt_ingress sbt_ingress_sva u_ingress_sva (
     .sbt_ing_drop_s4      (sbt_ing_drop_s4),
     .sbt_ing_mark_ovf_s4  (sbt_ing_mark_ovf_s4),
     .sbt_ing_mark_stop_s4 (sbt_ing_mark_stop_s4),
+    .sbt_ing_ovf_stop_s4  (sbt_ing_ovf_stop_s4),
     .sbt_ing_restart_s1   (sbt_ing_restart_s1),
     .sbt_ing_en_rise_s4   (sbt_ing_en_rise_s4),
     .sbt_ing_untraced_s4  (sbt_ing_untraced_s4),

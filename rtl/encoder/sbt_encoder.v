@@ -60,13 +60,10 @@ module sbt_encoder (
   input wire [SBT_SYNC_PER_PACKETS_WIDTH-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_CYCLES_WIDTH-1:0] cfg_stall_limit;
   input wire [SBT_OVF_SPACE_WORDS_WIDTH-1:0] cfg_ovf_space;
-  // The front end's comparators take these.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SBT_FAB_CMP_ADDR_N*SBT_ADDR_W-1:0] cfg_cmp_addr;
   input wire [SBT_FAB_CMP_CTX_N*SBT_CTX_W-1:0] cfg_ctx_value;
   input wire [SBT_FAB_CMP_CTX_N*SBT_CTX_W-1:0] cfg_ctx_mask;
   input wire [SBT_FAB_CMP_CTRL_W-1:0] cfg_cmp_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_PTR_W:0] fifo_free;
@@ -114,6 +111,10 @@ module sbt_encoder (
       .cfg_sync_per(cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space(cfg_ovf_space),
+      .cfg_cmp_addr(cfg_cmp_addr),
+      .cfg_ctx_value(cfg_ctx_value),
+      .cfg_ctx_mask(cfg_ctx_mask),
+      .cfg_cmp_ctrl(cfg_cmp_ctrl),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .fifo_free(fifo_free),

@@ -20,6 +20,10 @@ module sbt_frontend (
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
+    cfg_cmp_addr,
+    cfg_ctx_value,
+    cfg_ctx_mask,
+    cfg_cmp_ctrl,
     hart_enable,
     fabric_reset,
     fifo_free,
@@ -70,6 +74,10 @@ module sbt_frontend (
   input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_W-1:0] cfg_stall_limit;
   input wire [SBT_OVF_SPACE_W-1:0] cfg_ovf_space;
+  input wire [SBT_CMP_ADDRS*SBT_ADDR_W-1:0] cfg_cmp_addr;
+  input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_value;
+  input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_mask;
+  input wire [2*SBT_CMP_CODE_W*SBT_CMP_ADDRS-1:0] cfg_cmp_ctrl;
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
@@ -91,8 +99,13 @@ module sbt_frontend (
   wire [SBT_LANES*SBT_PRIV_W-1:0] sbt_ing_priv_s1;
   wire [SBT_LANES*SBT_CTX_W-1:0] sbt_ing_context_s1;
   wire [SBT_LANES*SBT_CAUSE_W-1:0] sbt_ing_cause_s1;
+  wire [LANE_ADDR_W-1:0] sbt_ing_start_s1;
+  wire [SBT_LANES*SBT_SIZE_W-1:0] sbt_ing_size_s1;
+  wire [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   wire [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   wire [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  wire sbt_ing_judge_s4;
+  wire sbt_ing_en_rise_s4;
   wire sbt_ing_grp_s4;
   wire sbt_ing_ovf_s4;
   wire sbt_ing_stop_s4;
@@ -112,6 +125,7 @@ module sbt_frontend (
 
   // FILTER
   wire [SBT_LANES-1:0] sbt_flt_trace_s4;
+  wire sbt_flt_on_q;
 
   // SYNC CONTROL
   wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
@@ -185,6 +199,7 @@ module sbt_frontend (
       .sbt_evq_take         (evq_take),
       .sbt_bq_take          (bq_take),
       .sbt_flt_trace_s4     (sbt_flt_trace_s4),
+      .sbt_flt_on_q         (sbt_flt_on_q),
       .sbt_syn_ctx_new_s4   (sbt_syn_ctx_new_s4),
       .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
       .sbt_syn_release_s7   (sbt_syn_release_s7),
@@ -197,8 +212,13 @@ module sbt_frontend (
       .sbt_ing_priv_s1      (sbt_ing_priv_s1),
       .sbt_ing_context_s1   (sbt_ing_context_s1),
       .sbt_ing_cause_s1     (sbt_ing_cause_s1),
+      .sbt_ing_start_s1     (sbt_ing_start_s1),
+      .sbt_ing_size_s1      (sbt_ing_size_s1),
+      .sbt_ing_trap_kind_s1 (sbt_ing_trap_kind_s1),
       .sbt_ing_start_s2     (sbt_ing_start_s2),
       .sbt_ing_fall_s2      (sbt_ing_fall_s2),
+      .sbt_ing_judge_s4     (sbt_ing_judge_s4),
+      .sbt_ing_en_rise_s4   (sbt_ing_en_rise_s4),
       .sbt_ing_grp_s4       (sbt_ing_grp_s4),
       .sbt_ing_ovf_s4       (sbt_ing_ovf_s4),
       .sbt_ing_stop_s4      (sbt_ing_stop_s4),
@@ -218,13 +238,27 @@ module sbt_frontend (
   );
 
   sbt_filter u_filter (
-      .clk_core         (clk_core),
-      .rst_core_n       (rst_core_n),
-      .cfg_hart         (cfg_hart),
-      .sbt_ing_valid_s1 (sbt_ing_valid_s1),
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .cfg_hart(cfg_hart),
+      .cfg_cmp_addr(cfg_cmp_addr),
+      .cfg_ctx_value(cfg_ctx_value),
+      .cfg_ctx_mask(cfg_ctx_mask),
+      .cfg_cmp_ctrl(cfg_cmp_ctrl),
+      .sbt_ing_va(sbt_ing_va),
+      .sbt_ing_valid_s1(sbt_ing_valid_s1),
       .sbt_ing_enable_s1(sbt_ing_enable_s1),
-      .sbt_ing_priv_s1  (sbt_ing_priv_s1),
-      .sbt_flt_trace_s4 (sbt_flt_trace_s4)
+      .sbt_ing_priv_s1(sbt_ing_priv_s1),
+      .sbt_ing_context_s1(sbt_ing_context_s1),
+      .sbt_ing_start_s1(sbt_ing_start_s1),
+      .sbt_ing_target_s1(sbt_ing_target_s1),
+      .sbt_ing_size_s1(sbt_ing_size_s1),
+      .sbt_ing_trap_kind_s1(sbt_ing_trap_kind_s1),
+      .sbt_ing_judge_s4(sbt_ing_judge_s4),
+      .sbt_ing_en_rise_s4(sbt_ing_en_rise_s4),
+      .sbt_flt_trace_s4(sbt_flt_trace_s4),
+      .sbt_flt_on_q(sbt_flt_on_q),
+      .sbt_flt_trigger_s4(trigger)
   );
 
   sbt_sync u_sync (
@@ -357,8 +391,6 @@ module sbt_frontend (
       .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s7),
       .sbt_bmp_empty        (sbt_bmp_empty)
   );
-
-  assign trigger = 1'b0;
 
   // IDLE STATUS
   // Registered because the fabric side samples it through a synchronizer.

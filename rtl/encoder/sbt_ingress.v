@@ -22,6 +22,7 @@ module sbt_ingress (
     sbt_evq_take,
     sbt_bq_take,
     sbt_flt_trace_s4,
+    sbt_flt_on_q,
     sbt_syn_ctx_new_s4,
     sbt_syn_per_charge_s5,
     sbt_syn_release_s7,
@@ -34,8 +35,13 @@ module sbt_ingress (
     sbt_ing_priv_s1,
     sbt_ing_context_s1,
     sbt_ing_cause_s1,
+    sbt_ing_start_s1,
+    sbt_ing_size_s1,
+    sbt_ing_trap_kind_s1,
     sbt_ing_start_s2,
     sbt_ing_fall_s2,
+    sbt_ing_judge_s4,
+    sbt_ing_en_rise_s4,
     sbt_ing_grp_s4,
     sbt_ing_ovf_s4,
     sbt_ing_stop_s4,
@@ -87,6 +93,7 @@ module sbt_ingress (
   input wire sbt_evq_take;
   input wire sbt_bq_take;
   input wire [SBT_LANES-1:0] sbt_flt_trace_s4;
+  input wire sbt_flt_on_q;
   input wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   input wire sbt_syn_per_charge_s5;
   input wire sbt_syn_release_s7;
@@ -99,8 +106,13 @@ module sbt_ingress (
   output reg [SBT_LANES*SBT_PRIV_W-1:0] sbt_ing_priv_s1;
   output reg [SBT_LANES*SBT_CTX_W-1:0] sbt_ing_context_s1;
   output reg [SBT_LANES*SBT_CAUSE_W-1:0] sbt_ing_cause_s1;
+  output reg [LANE_ADDR_W-1:0] sbt_ing_start_s1;
+  output reg [SBT_LANES*SBT_SIZE_W-1:0] sbt_ing_size_s1;
+  output reg [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   output reg [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   output reg [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  output wire sbt_ing_judge_s4;
+  output wire sbt_ing_en_rise_s4;
   output wire sbt_ing_grp_s4;
   output wire sbt_ing_ovf_s4;
   output wire sbt_ing_stop_s4;
@@ -119,8 +131,6 @@ module sbt_ingress (
   output wire sbt_ing_busy;
 
   // RECORD STAGES
-  reg [LANE_ADDR_W-1:0] sbt_ing_start_s1;
-  reg [SBT_LANES*SBT_SIZE_W-1:0] sbt_ing_size_s1;
   reg sbt_ing_first_q;
   reg [SBT_LANES-1:0] sbt_ing_valid_s2;
   reg [SBT_LANES-1:0] sbt_ing_valid_s3;
@@ -128,7 +138,6 @@ module sbt_ingress (
   reg sbt_ing_enable_s2;
   reg sbt_ing_enable_s3;
   reg sbt_ing_enable_s4;
-  reg [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   reg [SBT_LANES-1:0] sbt_ing_trap_kind_s2;
   reg [SBT_LANES-1:0] sbt_ing_trap_kind_s3;
   reg [SBT_LANES-1:0] sbt_ing_trap_kind_s4;
@@ -148,7 +157,7 @@ module sbt_ingress (
   /* verilator lint_off UNUSEDSIGNAL */
   wire sbt_ing_restart_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire sbt_ing_en_rise_s4;
+  wire sbt_ing_ovf_stop_s4;
   wire sbt_ing_en_fall_s4;
   wire sbt_ing_charge_s4;
   wire sbt_ing_credit_group;
@@ -378,6 +387,7 @@ module sbt_ingress (
   // A group that meets a fabric reset is still decided, as not traced, so the
   // decision log pairs with every presented group.
   assign sbt_ing_present_s4 = |sbt_ing_valid_s4;
+  assign sbt_ing_judge_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset;
   assign sbt_ing_admit_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
       (sbt_ing_untraced_s4 | (~sbt_ing_drop_q & sbt_ing_credit_group));
   assign sbt_ing_drop_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
@@ -398,6 +408,9 @@ module sbt_ingress (
   // Into stage 5
   assign sbt_ing_grp_s4 = sbt_ing_admit_s4 & ~sbt_ing_untraced_s4;
   assign sbt_ing_ovf_s4 = sbt_ing_mark_ovf_s4 & sbt_ing_open_q;
+  // A stop state at the marker owes the STOP that the dropped records would
+  // have carried. It follows the OVF in lane 1, and no overflow SYNC is due.
+  assign sbt_ing_ovf_stop_s4 = sbt_ing_ovf_s4 & ~sbt_flt_on_q;
   assign sbt_ing_stop_s4 = sbt_ing_mark_stop_s4;
   assign sbt_ing_opened_s4 = sbt_ing_grp_s4 & sbt_ing_walk_opened_s4;
   assign sbt_ing_rec_s4 = sbt_ing_walk_rec_s4 & {SBT_LANES{sbt_ing_grp_s4}};
@@ -410,6 +423,9 @@ module sbt_ingress (
     sbt_ing_bar_s4 = sbt_ing_walk_bar_s4 & {LANE_BAR_W{sbt_ing_grp_s4}};
     if (sbt_ing_ovf_s4) begin
       sbt_ing_bar_s4[2:0] = SBT_BAR_OVF;
+      if (sbt_ing_ovf_stop_s4) begin
+        sbt_ing_bar_s4[3+:3] = SBT_BAR_STOP;
+      end
     end else if (sbt_ing_stop_s4 && sbt_ing_open_q) begin
       sbt_ing_bar_s4[2:0] = SBT_BAR_STOP;
     end
@@ -417,7 +433,8 @@ module sbt_ingress (
 
   assign sbt_ing_charge_s4 = sbt_ing_grp_s4 | sbt_ing_ovf_s4 | sbt_ing_stop_s4;
   assign sbt_ing_bq_charge_s4 = sbt_ing_grp_s4 ? sbt_ing_bq_demand_s4 :
-      {{(SBT_BQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_s4 | (sbt_ing_stop_s4 & sbt_ing_open_q)};
+      {{(SBT_BQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_s4 | (sbt_ing_stop_s4 & sbt_ing_open_q)} +
+      {{(SBT_BQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_stop_s4};
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -460,7 +477,7 @@ module sbt_ingress (
         sbt_ing_enable_pend_q <= 1'b0;
       end
       if (sbt_ing_mark_ovf_s4) begin
-        sbt_ing_ovf_pend_q <= 1'b1;
+        sbt_ing_ovf_pend_q <= ~sbt_ing_ovf_stop_s4;
       end
       if (sbt_ing_mark_stop_s4) begin
         sbt_ing_ovf_pend_q <= 1'b0;

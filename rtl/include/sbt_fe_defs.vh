@@ -56,3 +56,17 @@ localparam [1:0] SBT_TCL_NONE = 2'd0;
 localparam [1:0] SBT_TCL_ADDR = 2'd1;
 localparam [1:0] SBT_TCL_INDIRECT = 2'd2;
 localparam [1:0] SBT_TCL_RETURN = 2'd3;
+
+// COMPARATORS
+localparam SBT_CMP_ADDRS = 4;
+localparam SBT_CMP_CTXS = 2;
+localparam SBT_CMP_PAIRS = 2;
+localparam SBT_CMP_CODE_W = 2;
+localparam [1:0] SBT_CMP_OFF = 2'd0;
+localparam [1:0] SBT_CMP_START = 2'd1;
+localparam [1:0] SBT_CMP_STOP = 2'd2;
+localparam [1:0] SBT_CMP_TRIGGER = 2'd3;
+localparam [1:0] SBT_CMP_SINGLE = 2'd0;
+localparam [1:0] SBT_CMP_RANGE = 2'd1;
+localparam [1:0] SBT_CMP_INCLUDE = 2'd2;
+localparam [1:0] SBT_CMP_EXCLUDE = 2'd3;
