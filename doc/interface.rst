@@ -43,7 +43,7 @@ rt_priv       in     2x4H            privilege of the block
 rt_context    in     32x4H           context ID of the block
 rt_cause      in     7x4H            trap cause, bit 6 the interrupt flag
 stall         out    H               asks hart h to stop retiring
-trigger       out    H               comparator trigger, low in this build
+trigger       out    H               pulse for each group with a trigger match
 time_gray     in     64              SoC timebase count, gray coded
 paddr         in     17              APB address
 psel          in     1               APB select
@@ -158,35 +158,60 @@ SINK_SIZE_LO/HI   0x028   RW      sink size in bytes, reset 0x1000
 SINK_WPTR_LO/HI   0x030   RO      write offset, as each sink defines it
 SINK_IPTR_LO/HI   0x038   RO      offset after the last issued burst
 ERR_ADDR_LO/HI    0x040   RO      address of the first failing burst
+TRIG_STATUS       0x048   W1C     HART (7:0), reset 0
 HART_CFG[h]       0x100   RW      VA (6:0), BMAP (12:7), JTC (17:13),
                   + 4h            RAS (23:18), PRIV (27:24), STALL_EN (28)
 OVF_COUNT[h]      0x140   RO      overflow gaps of hart h
                   + 4h
+CMP_ADDR0_LO/HI   0x200   RW      address comparator 0, reset 0
+                  + 64h
+CMP_ADDR1_LO/HI   0x208   RW      address comparator 1, reset 0
+                  + 64h
+CMP_ADDR2_LO/HI   0x210   RW      address comparator 2, reset 0
+                  + 64h
+CMP_ADDR3_LO/HI   0x218   RW      address comparator 3, reset 0
+                  + 64h
+CMP_CTX0_VALUE    0x220   RW      VALUE (31:0), reset 0
+                  + 64h
+CMP_CTX0_MASK     0x224   RW      MASK (31:0), reset 0
+                  + 64h
+CMP_CTX1_VALUE    0x228   RW      VALUE (31:0), reset 0
+                  + 64h
+CMP_CTX1_MASK     0x22C   RW      MASK (31:0), reset 0
+                  + 64h
+CMP_CTRL          0x230   RW      ADDR0 (1:0), ADDR1 (3:2), ADDR2 (5:4),
+                  + 64h           ADDR3 (7:6), CTX0 (9:8), CTX1 (11:10),
+                                  RANGE01 (13:12), RANGE23 (15:14), reset 0
 ================  ======  ======  =========================================
 
 The reset value of HART_CFG is VA 64, BMAP 32, JTC 0, RAS 0, PRIV 0xF and
 STALL_EN 0. PRIV bit p traces blocks of privilege p. FUNNEL_WEIGHT bits
 4h+3:4h give hart h a weight of that value plus one frames per round.
+The comparator registers of hart h are the thirteen words from 0x200 + 64h
+to 0x230 + 64h, described under "Filters and comparators". TRIG_STATUS bit
+h records a trigger pulse of hart h, and a write of 1 clears it while
+enabled or not. Its bits of absent harts read 0.
 
 Every transfer completes with PSLVERR low, except those below, which
 complete with PSLVERR high and change nothing:
 
-* an address that holds no register (including HART_CFG and OVF_COUNT of
-  absent harts, 0x01000 to 0x0FFFF, and window addresses at or above
-  BUF_BYTES)
+* an address that holds no register (including HART_CFG, OVF_COUNT and
+  the comparator registers of absent harts, 0x234 + 64h to 0x23C + 64h,
+  0x01000 to 0x0FFFF, and window addresses at or above BUF_BYTES)
 * an address whose bits 1:0 are not 0
 * a write to a read-only register or to the buffer window
 * a write whose PSTRB is not 1111
-* a write of HART_CFG[h] while CTRL.EN and HART_EN bit h are both set,
-  while a flush is in progress, or while hart h has not drained after its
-  enable fell
+* a write of HART_CFG[h] or of a comparator register of hart h while
+  CTRL.EN and HART_EN bit h are both set, while a flush is in progress, or
+  while hart h has not drained after its enable fell
 * a write of SYNC_PER, STALL_LIMIT, OVF_SPACE, FUNNEL_WEIGHT or any
   SINK_BASE or SINK_SIZE half while CTRL.EN is set or a flush is in
   progress
 * a value out of range: VA other than 39, 48, 57 or 64, BMAP of 0 or
   above 32, JTC other than 0, 4, 8 or 16, RAS above 32, SYNC_PER below 16
   or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 128, a
-  SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set
+  SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set, a CMP_CTRL with
+  RANGE01 and ADDR1 both not 0, or with RANGE23 and ADDR3 both not 0
 * a CTRL write that sets EN while STATUS.IDLE is 0 or a flush is in
   progress, or that sets EN with SINK_AXI set and a sink size of 0
 * a CTRL write with EN set while EN is already set that changes SINK_AXI
@@ -204,8 +229,8 @@ SINK_AXI, WRAP, SINK_BASE and SINK_SIZE for the session, clears FULL,
 WRAPPED and ERR, sets SINK_WPTR and SINK_IPTR to 0 and restarts the
 segment sequence number. A hart traces while CTRL.EN and its HART_EN bit
 are both set. When its enable rises, the encoder samples HART_CFG[h],
-SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first traced record starts
-with a SYNC of reason enable.
+its comparator registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its
+first traced record starts with a SYNC of reason enable.
 
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
 the session. EN clears at once, and the SINK_AXI and WRAP bits of that
@@ -223,43 +248,194 @@ segment and sink writes, and no AXI transaction is outstanding. A hart
 whose core domain is in reset counts as drained. A flush of an enabled
 hart whose ``clk_core`` is stopped waits until the clock runs again.
 
-Filter
-------
+Filters and comparators
+-----------------------
 
-A record is traced when PRIV bit ``rt_priv`` is set in its hart's
-HART_CFG. When tracing turns off at a record, the encoder sends a STOP
-with the next address of the last traced record. When it turns on again,
-the first traced record carries a SYNC of reason start.
+Each hart has a privilege filter, four address comparators and two context
+comparators. Address comparators 0 and 1 form pair 0, and comparators 2
+and 3 form pair 1. A pair can be programmed as a range, from the low
+comparator's address up to but not including the high comparator's, and a
+range can act as a filter. A record is traced when it passes the privilege
+filter and the range filter and the hart's start/stop state is on.
 
-The address comparators, context comparators and the ``trigger`` outputs
-are not part of this build. Their rule is fixed here so that the queue
-design does not change when they arrive. Comparators judge every presented
-group, whether it is admitted or dropped, because a start, stop or trigger
-must not be lost with a dropped group. Credit gates only the encoding
-state. A stop that a dropped group requested takes effect after the
-overflow marker, so the STOP follows the OVF, and a start requested in a
-drop is taken by the SYNC of reason overflow.
+Every address is put in canonical form before it is compared: its low VA
+bits, sign-extended from bit VA-1 to 64 bits. This holds for the
+comparator addresses and for ``rt_start`` and ``rt_target``, and ranges
+compare the results as unsigned 64-bit numbers. At VA 39 a comparator
+written as 0xFFFFFFC000001000 or as 0x0000004000001000 therefore matches
+the same upper-half block.
+
+Filters
+~~~~~~~
+
+A block is judged by its privilege ``rt_priv`` and its address
+``rt_start``. A trap record is judged as the first block of its handler,
+by ``rt_priv`` and ``rt_target``.
+
+* The privilege filter passes a record when PRIV bit ``rt_priv`` is set in
+  HART_CFG[h].
+* The range filter fails a record whose address lies in a range of mode
+  exclude. Otherwise it passes the record when no pair has mode include, or
+  when the address lies in at least one range of mode include. A range whose
+  low address is not below its high address is empty.
+
+When tracing turns off at a record, the encoder sends a STOP with the next
+address of the last traced record. When it turns on again, the first traced
+record carries a SYNC of reason start, or of restart, overflow or enable
+when one of those is pending (the packet format specification gives the
+order).
+
+Comparators
+~~~~~~~~~~~
+
+CMP_CTRL[h] holds a 2-bit action for each comparator and a 2-bit mode for
+each pair.
+
+====  ========  ==========================================================
+code  action    effect of a match
+====  ========  ==========================================================
+0     off       none, the comparator never matches
+1     start     the start/stop state turns on before the block is judged
+2     stop      the start/stop state turns off after the block
+3     trigger   ``trigger[h]`` pulses for the group
+====  ========  ==========================================================
+
+====  ========  ==========================================================
+code  mode      the pair
+====  ========  ==========================================================
+0     single    two comparators, each with its own action
+1     range     one range that matches on entry, with the low comparator's
+                action
+2     include   as range, and the range is an include filter
+3     exclude   as range, and the range is an exclude filter
+====  ========  ==========================================================
+
+In modes 1 to 3 the high comparator's action must be 0. Comparators match
+blocks only. A trap record never matches, and it is skipped when a range
+looks at the previous block.
+
+* An address comparator of a pair in mode 0 matches a block when its
+  address lies in the bytes the block covers, that is when CMP_ADDR minus
+  ``rt_start``, modulo 2^64, is less than ``rt_size``. An address in the
+  middle of a block matches that block.
+* A context comparator matches a block when ``rt_context`` equals
+  CMP_CTX_VALUE in every bit that is set in CMP_CTX_MASK. A mask of 0
+  matches every block.
+* A pair in mode 1, 2 or 3 matches a block that enters its range. The
+  block's ``rt_start`` lies in the range and the ``rt_start`` of the hart's
+  previous block does not, or the block is the first one judged since the
+  hart's enable rose. A block that starts below the range and runs into it
+  does not enter it, and the block after it does.
+
+Start and stop
+~~~~~~~~~~~~~~
+
+The start/stop state is set when the hart's enable rises, and again when
+the core domain leaves reset. It is off when any comparator or pair has the
+start action, and on otherwise. Blocks are then judged in program order,
+lane 0 first.
+
+* A start turns the state on before its block meets the filters, so that
+  block can be traced. The SYNC goes with the first traced block from there
+  on.
+* A stop turns the state off after its block, so that block is traced when
+  it passes the filters. The next record then carries the STOP, unless a
+  start matches it, and the STOP's address is the next address of the stop
+  block.
+* A start and a stop on one block trace the block and leave the state off.
+  Someone who brackets code with a start address and a stop address wants
+  that code in the trace, and when both fall in one block, the block is
+  that code.
+* Matches on several blocks of one group take effect in lane order, exactly
+  as if each block came in a group of its own. A stop on one block and a
+  start on the next block leave no record untraced, so trace goes on
+  without a STOP or SYNC. A stop at lane 0 and a start at lane 2 send a STOP
+  with lane 1 and a SYNC of reason start at lane 2.
+
+Comparators judge every group that is admitted or dropped, and no group
+presented while the hart is disabled. Credit gates only the encoding state,
+so a start, stop or trigger is never lost with a dropped group.
+
+* An overflow marker sees the state left by the groups before it. The group
+  dropped in the marker's own cycle is judged after the marker.
+* When the trace is open at an overflow marker and the state is off, the
+  OVF is followed by a STOP with the same address. This happens when a stop
+  matched in the dropped groups, or on the last admitted block with the
+  record that would have carried its STOP dropped. The next SYNC then has
+  reason start.
+* A start that matched in the dropped groups, with the state still on at
+  the marker, is taken by the SYNC of reason overflow at the first traced
+  block after the marker.
+
+Trigger
+~~~~~~~
+
+``trigger[h]`` is high for one ``clk_core`` cycle for each group in which
+a block matched a comparator or pair whose action is trigger. This holds
+whether or not the state is on, the block passed the filters or the group
+was admitted. A group presented at the ``rt_*`` ports in cycle n raises
+``trigger[h]`` in cycle n+4, so it is sampled high at the fourth rising
+edge of ``clk_core`` after the edge that sampled the group. Matches in
+consecutive groups hold it high for consecutive cycles. It is low while
+the hart is disabled and while the core domain is in reset.
+
+TRIG_STATUS bit h is set within 8 ``clk_fabric`` cycles after
+``trigger[h]`` is high, and it stays set until software writes 1 to it.
+Writing 0 leaves a bit unchanged. A set and a clear in one cycle leave the
+bit set, and a pulse up to 8 ``clk_fabric`` cycles ahead of the clearing
+write can set the bit again after it. TRIG_STATUS is cleared by a fabric
+reset and kept through a core reset.
 
 Overflow and stall
 ------------------
 
-Every group passes the ingress of its encoder, which admits it only when
-the event queue has a free credit. A group that is not admitted is
-dropped whole, and every later group is dropped too, until a cycle in
-which the queue has at least two free credits and the FIFO has at least
-OVF_SPACE free words. In that cycle the ingress injects an overflow
-marker and drops the group presented in it. The encoder then sends its
-partial map, its jump count and an OVF, and the next traced record
-starts with a SYNC of reason overflow. A drop while the hart has no open
-trace sends no OVF, and the next traced record still starts with a SYNC of
-reason overflow. OVF_COUNT counts the OVF packets. A disable or flush
-that arrives during a drop is taken after the overflow marker.
+Every group is admitted or dropped in stage 4 of its encoder, after the
+ingress and the filter. There the encoder knows the group's demand
+exactly: one main entry when the group has a traced record or a barrier,
+and one barrier payload for each SYNC, TRAP and STOP it will write. A
+group is admitted when the main queue has a free credit and the barrier
+queue has a credit for each of its payloads plus one, which is held back
+for the periodic SYNC that the group may still take. A main credit that a
+group does not use comes back when the group reaches stage 7. A marker
+that closes an open trace takes one main credit and one payload. On a
+closed trace a stop marker takes one main credit for its padding, and an
+overflow marker takes nothing.
 
-With STALL_EN set, ``stall`` rises when the free credits fall to 3 or
-fewer. It falls when they rise above 3, or after STALL_LIMIT consecutive
-cycles high, and after a fall at the limit it stays low until the free
-credits rise above 3. Groups that still find no credit are dropped as
-above.
+A group with no traced record and no barrier has no demand. It is
+admitted without credit and is never dropped, so an overflow never starts
+while the trace is off. Any other group that is not admitted is dropped
+whole, and every later group with a demand is dropped too, until a cycle
+in which the main queue has at least 2 free credits, the barrier queue at
+least 6, the FIFO at least OVF_SPACE free words, and no group is
+admitted. With STALL_EN set, both queues must also be above their stall
+thresholds (below). In that cycle the encoder injects an overflow marker
+and drops the group decided in it. The encoder then sends its partial
+map, its jump count and an OVF, and the next traced record starts with a
+SYNC of reason overflow. Both payloads are charged, the OVF to the marker
+and the SYNC to its group. A drop while the hart has no open trace sends
+no OVF, and the next traced record still starts with a SYNC of reason
+overflow. OVF_COUNT counts the OVF packets. A disable or flush that
+arrives during a drop is taken after the overflow marker.
+
+With STALL_EN set, ``stall`` rises when the credits left after a cycle's
+charges and returns fall below a threshold for either queue:
+
+=============  ==================================================
+queue          threshold in free entries
+=============  ==================================================
+main           4, plus 1 for each group in stages 1 to 3
+barrier        18, plus 1 for each record in stages 1 to 3
+=============  ==================================================
+
+It falls when both queues are at or above their thresholds, or after
+STALL_LIMIT consecutive cycles high, and after a fall at the limit it
+stays low until both are at or above them. ``stall`` is low during a drop
+and while ``fabric_reset`` is high. As long as the core honours
+``stall``, no group is dropped in stall mode before STALL_LIMIT expires,
+even with the FIFO held full and two trap records in every group. A hart
+enabled again while its queues still hold more than the thresholds allow
+can drop groups in its first cycles. Groups that still find no credit are
+dropped as above.
 
 Frames and segments
 -------------------
@@ -359,8 +535,11 @@ domain leaving reset.
 Until both sides of a hart's crossing are up, which takes about 20 core
 cycles at the nominal clocks, its FIFO reports no free space and its
 encoder sees its enable low. STATUS.IDLE can read 0 for a few cycles after
-a fabric reset. The reset handshake assumes that neither clock runs more
-than 2.5 times faster than the other. An APB transfer whose setup phase
+a fabric reset. The reset handshake of the FIFOs holds for a ``clk_fabric``
+to ``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal
+clocks). That range rests on an argument over the synchronizer and hold
+count delays. The FIFO proof, which is bounded, checks ratios from 0.5 to 2
+with the phase and every half period free. An APB transfer whose setup phase
 falls while the fabric domain is leaving reset waits with PREADY low and
 then completes normally.
 
@@ -387,6 +566,14 @@ out-of-range value                      refused with PSLVERR, nothing changes
 enable while not idle                   refused with PSLVERR, nothing changes
 HART_EN change while enabled            a set bit starts the hart with an
                                         enable SYNC, a cleared bit stops it
+start and stop on one block             the block is traced and the trace
+                                        stops after it
+stop and start on consecutive blocks    trace goes on, with no STOP or SYNC
+stop in a dropped group                 the OVF is followed by a STOP, and the
+                                        next SYNC has reason start
+start in a dropped group                taken by the SYNC of reason overflow
+trigger pulse and a TRIG_STATUS write   the bit stays set
+of 1 in one cycle
 ======================================  =======================================
 
 Ingress decision signals
@@ -394,18 +581,22 @@ Ingress decision signals
 
 Where a group takes effect depends on synchronizer timing, so the
 testbench binds a monitor to each ``sbt_ingress`` and logs these signals
-every ``clk_core`` cycle. The reference model takes the log as stimulus.
+every ``clk_core`` cycle. A group is decided in stage 4, three cycles
+after the ingress registers it, and the log gives each decision the cycle
+in which its group was presented. The reference model takes the log as
+stimulus.
 
 ==========================  ================================================
 signal                      meaning when high
 ==========================  ================================================
-sbt_ing_present_s1          a group with at least one record is decided
-sbt_ing_admit_s1            that group is admitted and traced as the
+sbt_ing_present_s4          a group with at least one record is decided
+sbt_ing_admit_s4            that group is admitted and traced as the
                             filter allows
-sbt_ing_drop_s1             that group is dropped for overflow
-sbt_ing_mark_ovf_s1         an overflow marker is injected
-sbt_ing_mark_stop_s1        a stop marker is injected
+sbt_ing_drop_s4             that group is dropped for overflow
+sbt_ing_mark_ovf_s4         an overflow marker is injected
+sbt_ing_mark_stop_s4        a stop marker is injected
 sbt_ing_restart_s1          first cycle after the core domain left reset
+sbt_ing_untraced_s4         the group has no traced record and no barrier
 ==========================  ================================================
 
 A present group that is neither admitted nor dropped arrived while the
@@ -413,6 +604,9 @@ hart was disabled and is not traced. The group presented in the cycle in
 which the enable rises is not admitted. Groups presented between a
 disable and its stop marker, which waits for a credit or for the overflow
 marker of a drop, are neither admitted nor dropped, and the trace stays
-open until that marker. A marker is never injected in the
-cycle of an admitted group. Within one cycle the log lists a restart
-first, then a marker, then the group's decision.
+open until that marker. A group with ``sbt_ing_untraced_s4`` high is never
+dropped, and it is admitted during a drop as well. A marker is never
+injected in the cycle of an admitted group, so during a drop the overflow
+marker waits while such groups are admitted back to back. Within one
+cycle the log lists a restart first, then a marker, then the group's
+decision.

@@ -126,7 +126,7 @@ The sync reason is the high nibble of the SYNC header.
 reason  name        aligned  sent at
 ======  ==========  =======  =============================================
 1       enable      yes      the first traced block after the hart's enable
-2       start       yes      the first block that passes the filter again
+2       start       yes      the first traced block after tracing was off
 3       periodic    yes      the periodic point, see below
 4       overflow    yes      the first traced block after an overflow
 5       restart     yes      the first traced block after a core reset
@@ -158,16 +158,22 @@ retired, and the decoder resumes at the handler.
 Stop and overflow
 -----------------
 
-STOP is sent when tracing ends, at a disable, a flush or when a block fails
-the filter. OVF is sent when the hart has dropped groups. Both carry the
+STOP is sent when tracing ends. That is at a disable or a flush, and at the
+first record that is not traced because it fails a filter or because a
+stop comparator matched an earlier block. OVF is sent when the hart has
+dropped groups. Both carry the
 address of the next instruction after the last traced block, compressed
 against R: the fall-through address for a block that ended without a
 transfer (or in a branch not taken), and the target otherwise.
 
 After a STOP the decoder has no position until the next SYNC. After an OVF
 it marks a gap that ends at the next SYNC, which will have reason overflow
-or a higher one. A stop marker clears a pending overflow reason, so the
-next session starts with reason enable.
+or a higher one, or at a STOP right behind the OVF. The encoder sends that
+STOP when a stop comparator has turned tracing off and the records that
+would have carried the STOP were dropped. It carries the same address as
+the OVF and clears the pending overflow reason, so the next SYNC has
+reason start. A stop marker also clears a
+pending overflow reason, so the next session starts with reason enable.
 
 Jump count
 ----------
@@ -205,7 +211,9 @@ record sends nothing while tracing is off.
 When tracing ends at a record, the PMAP, JCOUNT and STOP come in place of
 step 1, and the record produces nothing else. An overflow marker and a
 disable or flush marker are groups without records that produce a PMAP, a
-JCOUNT and then an OVF or a STOP.
+JCOUNT and then an OVF or a STOP. An overflow marker adds a STOP after its
+OVF when a stop comparator has turned tracing off and no record carried
+the STOP.
 
 Decoder rules
 -------------
@@ -287,7 +295,8 @@ most four packets and 41 bytes, and a trap record at most 41 bytes. An
 exhaustive search of the model over lane kinds and barriers (VA 64, BMAP
 1 to 32, ``sbt_model.py largest``) gives the largest legal group as 10
 packets and 126 bytes, or 133 bytes with the PAD of its aligned SYNC. A
-marker group writes at most 3 packets and 17 bytes.
+stop marker writes at most 3 packets and 17 bytes, and an overflow marker
+with the STOP behind its OVF at most 4 packets and 26 bytes.
 
 Limits of the decoder
 ---------------------

@@ -1,7 +1,7 @@
 PYTHON ?= python3
 BUILD_DIR ?= build
 MODEL_BUILD_DIR := $(BUILD_DIR)/model
-MODEL_PROG_DIR ?= $(BUILD_DIR)/prog
+MODEL_PROG_DIR ?= build/prog
 MODEL_STATS_CFG ?= dv/tests/cases/cfg/sv48.json
 
 .PHONY: model-test stats

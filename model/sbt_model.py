@@ -42,6 +42,9 @@ def command_encode(args):
         model = encoder.encode_driven(records.read_groups(args.records),
                                       records.read_decisions(args.decisions), cfg)
     _write_binary(model.output(), args.output)
+    if args.triggers:
+        with open(args.triggers, "w") as handle:
+            records.write_triggers(model.triggers, handle)
     return 0
 
 
@@ -63,9 +66,43 @@ def _full_and_wrapped(args):
     return False
 
 
+def _regain_report(result, limit):
+    """Summary lines of the regain distances, and the overflow gaps beyond limit.
+
+    A gap still open at the end of the stream fails only when the packets
+    after it already exceed the limit.
+    """
+    lines = []
+    late = []
+    for reason in sorted({regain.reason for regain in result.regains}):
+        found = [regain for regain in result.regains if regain.reason == reason]
+        closed = [regain for regain in found if regain.closed_by]
+        text = f"regain after {reason}: {len(found)} gap{'s' if len(found) > 1 else ''}"
+        if closed:
+            worst = max(closed, key=lambda regain: regain.distance)
+            where = worst.position + worst.distance - 1
+            text += (f", exact PC at most {worst.distance} packets after the gap "
+                     f"({worst.closed_by}, packet {where} of the hart)")
+        if len(closed) < len(found):
+            text += f", {len(found) - len(closed)} open at the end of the stream"
+        if reason == "overflow" and limit is not None:
+            text += f", limit {limit} packets (SYNC_PER)"
+        lines.append(text)
+        if reason != "overflow" or limit is None:
+            continue
+        for regain in found:
+            if regain.distance > limit or (not regain.closed_by and regain.distance >= limit):
+                late.append(f"overflow gap after packet {regain.position}: no exact PC within "
+                            f"{limit} packets (SYNC_PER), "
+                            + (f"{regain.closed_by} after {regain.distance}" if regain.closed_by
+                               else f"still open {regain.distance} packets later at the end"))
+    return lines, late
+
+
 def command_decode(args):
     # A wrapped system-memory image that stopped on an error response is both
     # wrapped and cut, so decode takes the two options together.
+    limit = config.load(args.cfg).sync_per if args.cfg else None
     image = elf.Image(args.elf)
     with open(args.trace, "rb") as handle:
         trace = handle.read()
@@ -82,6 +119,7 @@ def command_decode(args):
         print(f"decode error: {message}", file=sys.stderr)
     segments = [segment for segment in result.segments if segment]
     total = sum(len(segment) for segment in segments)
+    regain_lines, late = _regain_report(result, limit)
 
     if not args.check:
         out = sys.stdout
@@ -91,7 +129,9 @@ def command_decode(args):
             out.write("".join(f"{pc:016x}\n" for pc in segment))
         print(f"{total} PCs in {len(segments)} segments, {len(result.gaps)} gaps "
               f"({', '.join(result.gaps) or 'none'})", file=sys.stderr)
-        return EXIT_MISMATCH if result.errors else 0
+        for line in regain_lines + [f"FAIL: {problem}" for problem in late]:
+            print(line, file=sys.stderr)
+        return EXIT_MISMATCH if result.errors or late else 0
 
     if undecodable:
         print(f"PASS: hart {args.hart} has no entry point after the oldest segment, "
@@ -100,10 +140,16 @@ def command_decode(args):
     log_pcs = [pc for _, pc, _ in records.read_commits(args.check)]
     ok, checked, message = decoder.check_segments(segments, log_pcs, allow_empty=args.full)
     gaps = ", ".join(result.gaps) or "none"
-    if ok and not result.errors:
+    for line in regain_lines:
+        print(line)
+    for problem in late:
+        print(f"FAIL: {problem}")
+    if ok and not result.errors and not late:
         print(f"PASS: {checked} PCs checked in {len(segments)} segments against "
               f"{len(log_pcs)} log lines, {len(result.gaps)} gaps ({gaps})")
         return 0
+    if ok and not result.errors:
+        return EXIT_MISMATCH
     print(f"FAIL: {message or 'decode errors'}; {checked} PCs matched before it, "
           f"{len(result.gaps)} gaps ({gaps})")
     return EXIT_MISMATCH
@@ -118,12 +164,18 @@ def command_compare(args):
     with open(args.trace, "rb") as handle:
         image = handle.read()
     result = compare.compare_sink(model, image, args.hart, args.wptr, args.full)
-    if not result.ok:
-        for problem in result.problems:
+    pulses = []
+    if args.triggers:
+        observed = records.read_triggers(args.triggers)
+        pulses = compare.compare_triggers(model.triggers, observed)
+    if not result.ok or pulses:
+        for problem in result.problems + pulses:
             print(f"FAIL: hart {args.hart}, {problem}")
         return EXIT_MISMATCH
 
     checked = f"{result.bytes_checked} bytes and {result.stamps_checked} timestamps"
+    if args.triggers:
+        checked += f" and {len(model.triggers)} trigger pulses"
     if result.undecodable:
         held = (f"its {checked} match the end of the model's stream" if result.bytes_checked
                 else "it has no frames in the image")
@@ -206,6 +258,8 @@ def _parser():
     encode.add_argument("--decisions", help="ingress decision log")
     encode.add_argument("--cfg", required=True, help="hart configuration (JSON)")
     encode.add_argument("-o", "--output", help="output file, stdout when absent")
+    encode.add_argument("--triggers", metavar="FILE",
+                        help="write the cycle of every group that matched a trigger comparator")
     encode.set_defaults(run=command_encode)
 
     retire = commands.add_parser(
@@ -231,6 +285,8 @@ def _parser():
     decode.add_argument("--full", action="store_true",
                         help="the sink stopped full, so the stream may end at any frame and "
                              "the end of the image is a gap")
+    decode.add_argument("--cfg", help="hart configuration (JSON), whose SYNC_PER bounds the "
+                                      "packets from an overflow gap to the exact PC")
     decode.set_defaults(run=command_decode)
 
     comparison = commands.add_parser(
@@ -248,6 +304,9 @@ def _parser():
     comparison.add_argument("--full", action="store_true",
                             help="the sink stopped full, so the stream may be any whole-frame "
                                  "prefix of the model's stream")
+    comparison.add_argument("--triggers", metavar="FILE",
+                            help="cycles in which the hart's trigger was seen high, which must "
+                                 f"be the model's trigger groups plus {compare.TRIGGER_LATENCY}")
     comparison.set_defaults(run=command_compare)
 
     stats = commands.add_parser(

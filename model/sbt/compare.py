@@ -5,6 +5,8 @@ TIMESTAMP_BYTES = 8
 TIMESTAMP_WINDOW = 8
 RESTART_HEADER = SYNC | RESTART << 4
 BLOCK_BYTES = 256
+TRIGGER_LATENCY = 4  # core cycles from a group at the retire ports to its pulse
+TRIGGER_REPORTS = 5
 
 
 def _mask(stream):
@@ -301,3 +303,29 @@ def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries
 def compare_sink(encoder, image, hart, wptr=None, full=False):
     data, entries = hart_stream(image, hart, wptr)
     return compare_stream(encoder.epochs, data, entries, wrapped=wptr is not None, full=full)
+
+
+# TRIGGERS
+def compare_triggers(groups, observed, latency=TRIGGER_LATENCY):
+    """Problems of the observed pulse cycles against the model's trigger groups.
+
+    groups are the presentation cycles of the groups that matched a trigger
+    comparator, and observed the cycles in which the trigger was seen high.
+    """
+    expected = {cycle + latency: cycle for cycle in groups}
+    seen = set(observed)
+    problems = []
+    missing = sorted(set(expected) - seen)
+    extra = sorted(seen - set(expected))
+    for cycle in missing[:TRIGGER_REPORTS]:
+        problems.append(f"no trigger pulse in cycle {cycle} for the group of cycle "
+                        f"{expected[cycle]}")
+    for cycle in extra[:TRIGGER_REPORTS]:
+        problems.append(f"unexpected trigger pulse in cycle {cycle}, with no trigger match "
+                        f"in a group of cycle {cycle - latency}")
+    hidden = len(missing) + len(extra) - len(problems)
+    if hidden > 0:
+        problems.append(f"{hidden} more trigger differences")
+    if len(observed) != len(seen):
+        problems.append("a trigger cycle is listed twice")
+    return problems

@@ -1,15 +1,36 @@
+from typing import NamedTuple
+
 from . import config as config_module
 from . import isa
-from .encoder import (ADDR, ALIGNED_REASONS, FRAME_BYTES, JCOUNT, JTC, MAP, OVF, PACKET_NAMES,
-                      PMAP, RESTART, STOP, SYNC, TRAP, canonical, expand)
+from .encoder import (ADDR, ALIGNED_REASONS, CONTEXT, ENABLE, FRAME_BYTES, JCOUNT, JTC, MAP, OVF,
+                      OVERFLOW, PACKET_NAMES, PERIODIC, PMAP, RESTART, START, STOP, SYNC, TRAP,
+                      canonical, expand)
 from .isa import MASK64, sign_extend
 
 JUMP_LIMIT = 0x10000  # direct jumps between two decisions before the walk counts as lost
 WALK_LIMIT = 1 << 24
+UNMEASURED_GAPS = ("stop", "end of image")  # no position is owed after them
+REASON_NAMES = {ENABLE: "enable", START: "start", PERIODIC: "periodic", OVERFLOW: "overflow",
+                RESTART: "restart", CONTEXT: "context"}
 
 
 class DecodeError(Exception):
     pass
+
+
+class Regain(NamedTuple):
+    """How many packets after a gap the decoder had the exact PC again.
+
+    position is the number of packets decoded before the gap, and distance
+    counts the packets from the first one after the gap up to and including
+    the SYNC or TRAP that gave the PC, or the STOP that ended the trace. A gap
+    still open at the end of the stream has an empty closed_by, and its
+    distance is the number of packets that followed it.
+    """
+    reason: str
+    position: int
+    distance: int
+    closed_by: str
 
 
 def config_bytes(code):
@@ -100,16 +121,26 @@ class Decoder:
         self.targets = []
         self.jcount = 0
         self.kept = 0
+        self.packets = 0
+        self.open_gaps = []
+        self.regains = []
 
     # STATE
-    def _gap(self, reason):
+    def _gap(self, reason, after=False):
         self.gaps.append(reason)
+        if reason not in UNMEASURED_GAPS:
+            self.open_gaps.append((reason, self.packets + (1 if after else 0)))
         if self.segments[-1]:
             self.segments.append([])
         self.pc = None
         self.bits = []
         self.targets = []
         self.jcount = 0
+
+    def _regain(self, closed_by):
+        for reason, position in self.open_gaps:
+            self.regains.append(Regain(reason, position, self.packets - position + 1, closed_by))
+        self.open_gaps = []
 
     def _error(self, message):
         self.errors.append(message)
@@ -316,12 +347,14 @@ class Decoder:
             else:
                 self._barrier(lambda: address)
             self.pc = self._load_contents(data, pos + 1)
+            self._regain(f"SYNC {REASON_NAMES.get(header >> 4, header >> 4)}")
         elif packet_type == TRAP:
             size = 1 + (header >> 5)
             form = (header >> 4) & 1
             payload = int.from_bytes(data[pos + 2:pos + 2 + size], "little")
             self._barrier(lambda: expand(form, size, payload, self.reference, self.config.va))
             self.pc = self._load_contents(data, pos + 2 + size)
+            self._regain("TRAP")
         elif packet_type in (STOP, OVF):
             size = length - 1
             form = (header >> 4) & 1
@@ -329,7 +362,9 @@ class Decoder:
             if self.pc is not None:
                 self._barrier(lambda: expand(form, size, payload, self.reference,
                                              self.config.va))
-            self._gap("overflow" if packet_type == OVF else "stop")
+            if packet_type == STOP:
+                self._regain("STOP")
+            self._gap("overflow" if packet_type == OVF else "stop", after=True)
 
     def run(self, data, entries=None, wrapped=False, full=False):
         """Decode one hart's stream. entries are byte offsets of entry-point frames.
@@ -371,6 +406,7 @@ class Decoder:
                 self._error(f"stream ends inside a {PACKET_NAMES[header & 0xF]} at offset {pos}")
                 break
             self._packet(data, pos, length)
+            self.packets += 1
             pos += length
 
         if full:
@@ -380,6 +416,9 @@ class Decoder:
                 self._gap("end of image")
         elif self.pc is not None and (self.bits or self.targets):
             self.errors.append("stream ends with bits or targets after the last barrier")
+        for reason, position in self.open_gaps:
+            self.regains.append(Regain(reason, position, self.packets - position, ""))
+        self.open_gaps = []
         return self
 
 

@@ -1,7 +1,8 @@
 from typing import NamedTuple
 
 from . import isa
-from .config import Config
+from .config import (ACTION_START, ACTION_STOP, ACTION_TRIGGER, RANGE_EXCLUDE, RANGE_INCLUDE,
+                     RANGE_SINGLE, Config)
 from .isa import MASK64, sign_extend
 from .records import (GROUP_INSTRUCTIONS, GROUP_RECORDS, GROUP_UNINFERABLE, canonical_groups,
                       uninferable)
@@ -136,6 +137,8 @@ class Encoder:
         self.pending_restart = False
         self.cycle = 0
         self.timebase = 0
+        self.triggers = []  # cycle of every group with a trigger match
+        self._setup_comparators()
         self._clear()
 
     def _clear(self):
@@ -155,6 +158,72 @@ class Encoder:
         self.pending_enable = False
         self.context = 0
         self.last_next = 0
+        self.session = False
+        self.trace_on = True
+        self.inside = [False] * len(self.ranges)
+        self.group_trigger = False
+
+    # COMPARATORS
+    def _setup_comparators(self):
+        config = self.config
+        va = self.va
+        addresses = [canonical(address, va) for address in config.cmp_addr]
+        self.ranges = []  # (low, high, mode, action) of each pair
+        self.single = []  # (address, action) of each address comparator not in a range
+        for pair, mode in enumerate(config.range_mode):
+            low = 2 * pair
+            if mode == RANGE_SINGLE:
+                self.single += [(addresses[index], config.cmp_action[index])
+                                for index in (low, low + 1) if config.cmp_action[index]]
+            else:
+                self.ranges.append((addresses[low], addresses[low + 1], mode,
+                                    config.cmp_action[low]))
+        self.contexts = [(value, mask, action) for value, mask, action
+                         in zip(config.ctx_value, config.ctx_mask, config.ctx_action) if action]
+        actions = ([action for _, action in self.single] + [entry[3] for entry in self.ranges]
+                   + [action for _, _, action in self.contexts])
+        self.start_armed = ACTION_START in actions
+
+    def _session(self):
+        """Start/stop state and range history as the hart's enable rises."""
+        if not self.session:
+            self.session = True
+            self.trace_on = not self.start_armed
+            self.inside = [False] * len(self.ranges)
+
+    def _judge(self, record):
+        """Actions that matched a block, as a set of action codes."""
+        hits = set()
+        if record.kind == isa.KIND_TRAP:
+            return hits
+        start = canonical(record.start, self.va)
+        for address, action in self.single:
+            if (address - start) & MASK64 < record.size:
+                hits.add(action)
+        for value, mask, action in self.contexts:
+            if not (record.context ^ value) & mask:
+                hits.add(action)
+        for index, (low, high, _, action) in enumerate(self.ranges):
+            inside = low <= start < high
+            if inside and not self.inside[index]:
+                hits.add(action)
+            self.inside[index] = inside
+        return hits
+
+    def _passes(self, record):
+        """Privilege and range filters. A trap record is judged as its handler's first block."""
+        if not (self.config.priv >> record.priv) & 1:
+            return False
+        address = record.target if record.kind == isa.KIND_TRAP else record.start
+        address = canonical(address, self.va)
+        included = None
+        for low, high, mode, _ in self.ranges:
+            inside = low <= address < high
+            if mode == RANGE_EXCLUDE and inside:
+                return False
+            if mode == RANGE_INCLUDE:
+                included = included or inside
+        return included is not False
 
     # EMISSION
     def _put(self, packet_type, body):
@@ -281,6 +350,8 @@ class Encoder:
     def begin_group(self, cycle, timebase):
         self.cycle = cycle
         self.timebase = timebase
+        self._session()
+        self.group_trigger = False
         if not self.enabled:
             self.enabled = True
             self.pending_enable = True
@@ -288,17 +359,29 @@ class Encoder:
         self.due = self.periodic_due is not None and self.admitted >= self.periodic_due
 
     def end_group(self):
+        if self.group_trigger:
+            self.triggers.append(self.cycle)
         if self.periodic_due is None and (self.counter >= self.config.sync_per
                                           or self.jcount >= JCOUNT_SYNC_LIMIT):
             self.periodic_due = self.admitted + PERIODIC_LAG
 
     def record(self, record):
+        hits = self._judge(record)
+        if ACTION_START in hits:
+            self.trace_on = True
+        if ACTION_TRIGGER in hits:
+            self.group_trigger = True
+        self._encode(record)
+        if ACTION_STOP in hits:
+            self.trace_on = False
+
+    def _encode(self, record):
         kind = record.kind
         va = self.va
         start = canonical(record.start, va)
         target = canonical(record.target, va)
 
-        if not (self.config.priv >> record.priv) & 1:
+        if not (self.trace_on and self._passes(record)):
             if self.open:
                 self._close(STOP)
             return
@@ -364,6 +447,8 @@ class Encoder:
         other.__dict__.update(self.__dict__)
         other.ras = list(self.ras)
         other.cache = list(self.cache)
+        other.inside = list(self.inside)
+        other.triggers = list(self.triggers)
         other.stream = Stream()
         other.epochs = [other.stream]
         return other
@@ -375,11 +460,33 @@ class Encoder:
         if self.open:
             return
         self.enabled = False
+        self.session = False
+
+    def dropped_group(self, records, cycle=0):
+        """A group dropped for overflow. Only the comparators see it."""
+        self.cycle = cycle
+        self._session()
+        hits = set()
+        for record in records:
+            found = self._judge(record)
+            if ACTION_START in found:
+                self.trace_on = True
+            if ACTION_STOP in found:
+                self.trace_on = False
+            hits |= found
+        if ACTION_TRIGGER in hits:
+            self.triggers.append(cycle)
 
     def overflow_marker(self, cycle=0):
         self.cycle = cycle
+        # An open trace with the start/stop state off owes a STOP that no
+        # record carried, because its records were dropped. It follows the
+        # OVF with the same address, and the next SYNC has reason start.
         if self.open:
             self._close(OVF)
+            if self.session and not self.trace_on:
+                self._close(STOP)
+                return
         self.pending_overflow = True
 
     def stop_marker(self, cycle=0):
@@ -388,6 +495,7 @@ class Encoder:
             self._close(STOP)
         self._pad()
         self.enabled = False
+        self.session = False
         self.pending_overflow = False
 
     def restart(self, cycle=0):
@@ -476,6 +584,8 @@ def encode_driven(groups, decisions, config):
                 if marker_cycle == cycle:
                     raise ModelError(f"cycle {cycle}: marker in the cycle of an admitted group")
                 encoder.group(group.records, cycle, group.timebase)
+            elif code == "D":
+                encoder.dropped_group(group.records, cycle)
             elif code == "N":
                 encoder.disabled_group(cycle)
 

@@ -126,6 +126,25 @@ def write_decisions(decisions, handle):
         handle.write(f"{cycle} {code}\n")
 
 
+def read_triggers(path):
+    """Cycles of the groups that pulsed the trigger, one a line in decimal."""
+    cycles = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 1 or not fields[0].isdigit():
+                raise FormatError(f"{path}:{number}: expected one cycle")
+            cycles.append(int(fields[0]))
+    return cycles
+
+
+def write_triggers(cycles, handle):
+    for cycle in cycles:
+        handle.write(f"{cycle}\n")
+
+
 # COMMIT LOG
 def read_commits(path):
     """Return (priv, pc, instruction word) for every retired instruction."""
