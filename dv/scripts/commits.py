@@ -41,7 +41,9 @@ def main():
     parser.add_argument("elf")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--spike", default="spike")
-    parser.add_argument("--isa", default="rv64gc")
+    parser.add_argument("--isa", default="rv64gcv",
+                        help="Spike ISA string, the cluster's by default (the programs are "
+                             "rv64gc code, which runs the same under it)")
     parser.add_argument("--limit", type=int, default=1000000,
                         help="log lines after which the run counts as hung")
     args = parser.parse_args()

@@ -4,11 +4,11 @@ VERILATOR ?= verilator
 JOBS ?= 2
 
 TB_DIR := $(BUILD_DIR)/tb
-TB_PROG_DIR ?= $(BUILD_DIR)/prog
+TB_PROG_DIR ?= build/prog
 TB_CFG_DIR ?= dv/tests/cases/cfg
 TB_RTL_LIST_enc ?= rtl/sbt_encoder.f
 TB_RTL_LIST_top ?= rtl/sbt_top.f
-TB_RTL_ARGS_enc ?= -f $(TB_RTL_LIST_enc)
+TB_RTL_ARGS_enc ?= rtl/lib/sim/fakeregfile_64x64.v -f $(TB_RTL_LIST_enc)
 TB_RTL_ARGS_top ?= -f $(TB_RTL_LIST_top)
 tb_rtl_deps = $(1) $(shell sed -n 's/^\([^+-].*\.s\?vh\?\)$$/\1/p' $(1) 2>/dev/null) \
   $(wildcard rtl/include/*.vh)
@@ -32,6 +32,14 @@ enc_largest_group_SET := va=64 bmap=1 jtc=0 ras=0
 enc_stall_limit_SET := stall_en=1 stall_limit=200
 enc_overflow_open_map_SET := bmap=32 jtc=8 ovf_space=32
 enc_bmap_straddle_SET := bmap=32 sync_per=4096
+enc_periodic_target_SET := sync_per=16 bmap=8 jtc=8 ras=8
+enc_return_trap_SET := bmap=4 jtc=4 ras=8 sync_per=4096
+enc_overflow_recovery_SET := bmap=16 jtc=8 ras=8 sync_per=256 ovf_space=32
+enc_stall_two_traps_SET := bmap=8 stall_en=1 stall_limit=600
+enc_barrier_full_SET := va=64 bmap=32 jtc=0 ras=0
+enc_multi_pass_SET := va=57 bmap=4 jtc=4 ras=4 sync_per=16 priv=8
+enc_filter_syscall_PROGS := sys_counter
+enc_filter_syscall_SET := priv=1 sync_per=16 bmap=2 ovf_space=8 max_records=6000
 
 all_programs_PROGS := $(MEASURED)
 all_programs_SET := 0.va=39 1.va=57 2.va=64 3.bmap=1 4.bmap=7 5.jtc=4 5.ras=5 6.jtc=8 6.ras=0 \
@@ -64,6 +72,10 @@ stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
 trap_storm_entry_PROGS := sys_write sys_counter
 trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)
+flush_core_stopped_PROGS := $(MEASURED)
+flush_core_stopped_reset_PROGS := $(MEASURED)
+window_read_write_PROGS := $(MEASURED)
+window_read_write_SET := max_records=16000
 axi_sink_PROGS := $(MEASURED)
 axi_sink_SET := $(all_programs_SET)
 axi_stop_on_full_PROGS := $(MEASURED)
@@ -75,6 +87,40 @@ axi_error_disable_SET := max_records=100000
 axi_wrap_error_PROGS := $(wrap_decode_PROGS)
 axi_wrap_error_SET := $(wrap_decode_SET) max_records=1000000
 bandwidth_axi_SET := bmap=1 jtc=0 ras=0
+
+# Comparator tests. A cmp_addr value of @N names the first block of at least
+# 8 bytes at or after record N of the hart's own retire trace, /k the k-th
+# block after it, and +K or -K a byte offset (dv/tb/common/tb_config.py).
+cmp_address_actions_PROGS := $(MEASURED)
+cmp_address_actions_CFG := cmp_actions
+cmp_address_actions_SET := cmp_addr:0=@3000 cmp_addr:1=@2500+2 cmp_addr:2=@2000+4 max_records=4000
+cmp_context_actions_PROGS := $(MEASURED)
+cmp_context_actions_CFG := cmp_context
+cmp_context_actions_SET := context_phase=300 cmp_addr:2=@2000-0x10 cmp_addr:3=@2000+0x10 \
+  max_records=4000
+cmp_trigger_status_PROGS := $(MEASURED)
+cmp_trigger_status_CFG := cmp_trigger_status
+cmp_trigger_status_SET := context_phase=300 cmp_addr:0=@3000 cmp_addr:1=@1000+2 max_records=4000
+cmp_ranges_PROGS := $(MEASURED)
+cmp_ranges_CFG := cmp_ranges
+cmp_ranges_SET := cmp_addr:0=@2000-0x100 cmp_addr:1=@2000+4 cmp_addr:2=@1000 cmp_addr:3=@1000+4 \
+  max_records=4000
+cmp_adjacent_PROGS := $(MEASURED)
+cmp_adjacent_CFG := cmp_adjacent
+cmp_adjacent_SET := cmp_addr:0=@3820 cmp_addr:1=@3820+2 cmp_addr:2=@2600 cmp_addr:3=@2600/1 \
+  4.cmp_addr:0=@0 4.cmp_addr:1=@0+2 max_records=4000
+cmp_drop_PROGS := $(MEASURED)
+cmp_drop_CFG := cmp_drop
+cmp_drop_SET := cmp_addr:0=@2000+2 max_records=12000
+cmp_sv39_upper_PROGS := sv39_upper
+cmp_sv39_upper_CFG := cmp_upper cmp_upper cmp_upper cmp_upper cmp_sv39_start
+cmp_sv39_upper_SET := 7.va=64 7.cmp_addr:0=0xffffffffc0000014 7.cmp_addr:2=0xffffffffc0000026 \
+  max_records=4000
+cmp_while_enabled_PROGS := $(MEASURED)
+cmp_while_enabled_CFG := cmp_stop_trigger
+cmp_while_enabled_SET := cmp_addr:1=@3000+2 cmp_addr:2=@2500+4 max_records=4000
+cmp_random_PROGS := $(MEASURED)
+cmp_random_SET := cmp_random=1 context_phase=250 max_records=4000
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
@@ -89,11 +135,11 @@ TB_COMMON := dv/tb/common/sbt_tb_retire_if.sv dv/tb/common/sbt_tb_apb_if.sv dv/t
   dv/tb/common/sbt_tb_ingress_monitor.sv dv/tb/common/sbt_tb_ingress_bind.sv \
   dv/tb/common/sbt_tb_watchdog.sv
 # The checkers of dv/sva are bound in every build, so assertions are on.
-TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_backend_sva.sv
+TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_queue_sva.sv dv/sva/sbt_backend_sva.sv
 TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv
 TB_SOURCES_enc := $(TB_COMMON) $(TB_SVA_enc) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
 TB_SOURCES_top := $(TB_COMMON) $(TB_SVA_top) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv \
-  dv/tb/top/tb_top.sv
+  dv/tb/common/sbt_tb_buffer_monitor.sv dv/tb/top/tb_top.sv
 TB_FLAGS := --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
   -Irtl/include -j $(JOBS) $(COVERAGE_FLAGS)
 TB_OBJ_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov,)
@@ -104,6 +150,7 @@ $(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*)
 	@echo "building tb_$* in $(@D)"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb $(TB_SOURCES_$*) $(TB_RTL_ARGS_$*) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
+	@touch $@
 
 # RETIRE TRACES
 $(TB_DIR)/retire/%.rt: $(TB_PROG_DIR)/%.commits $(TB_PROG_DIR)/%.elf $(MODEL)
@@ -128,7 +175,7 @@ tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 	@mkdir -p $(TB_RUN)
 	@$(PYTHON) dv/tb/common/tb_config.py --harts $(TB_HARTS) --cfg-dir $(TB_CFG_DIR) --cfg $(TB_CFG) \
 	  --set $(TB_SET) --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
-	  --out-dir $(TB_RUN) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
+	  --out-dir $(TB_RUN) --seed $(SEED) --max-records $(TB_MAX_RECORDS) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
 	@start=$$(date +%s); \
 	./$(TB_SIM) +test=$(TEST) +seed=$(SEED) +out_dir=$(TB_RUN)/ +max_records=$(TB_MAX_RECORDS) \
 	  $$(cat $(TB_RUN)/plusargs) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(TB_COVERAGE_ARG) \

@@ -175,8 +175,8 @@ module sbt_tb_axi_slave (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awready <= 1'b0;
-      wready <= 1'b0;
-      bvalid <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
       aw_pending_address.delete();
       aw_pending_number.delete();
       w_beats.delete();
@@ -202,18 +202,18 @@ module sbt_tb_axi_slave (
       if (awvalid && awready) begin
         expected_address = window_base + offset_of(aw_count);
         if (awlen != 8'd15 || awsize != 3'd4 || awburst != 2'b01)
-          violation($sformatf("burst 0x%h: len %0d size %0d burst %0d", awaddr, awlen, awsize,
-                              awburst));
+          violation($sformatf(
+                    "burst 0x%h: len %0d size %0d burst %0d", awaddr, awlen, awsize, awburst));
         if (awid != 4'h0 || awcache != 4'b0011 || awprot != 3'b000)
           violation($sformatf("burst 0x%h: id %h cache %b prot %b", awaddr, awid, awcache, awprot));
         if (awaddr[7:0] != 8'h00) violation($sformatf("burst 0x%h not 256-byte aligned", awaddr));
         if (awaddr[11:0] > 12'hf00) violation($sformatf("burst 0x%h crosses 4 KB", awaddr));
         if (awaddr < window_base || awaddr + BURST_BYTES > window_base + window_size)
-          violation($sformatf("burst 0x%h outside the window 0x%h + 0x%h", awaddr, window_base,
-                              window_size));
+          violation($sformatf(
+                    "burst 0x%h outside the window 0x%h + 0x%h", awaddr, window_base, window_size));
         else if (awaddr != expected_address)
-          violation($sformatf("burst %0d at 0x%h, expected 0x%h", aw_count, awaddr,
-                              expected_address));
+          violation($sformatf("burst %0d at 0x%h, expected 0x%h", aw_count, awaddr, expected_address
+                    ));
         if (outstanding == MAX_OUTSTANDING)
           violation($sformatf("burst 0x%h beyond %0d outstanding", awaddr, MAX_OUTSTANDING));
         aw_pending_address.push_back(awaddr);
@@ -243,7 +243,7 @@ module sbt_tb_axi_slave (
           w_complete++;
         end
       end
-      w_waiting = wvalid && !wready;
+      w_waiting   = wvalid && !wready;
       w_held_data = wdata;
       w_held_last = wlast;
       wready <= rng.chance(32'(w_ready_percent));
@@ -256,7 +256,7 @@ module sbt_tb_axi_slave (
           beat_data = w_beats.pop_front();
           if (burst_address >= window_base &&
               burst_address + BURST_BYTES <= window_base + window_size) begin
-            memory[first_beat+beat] = beat_data;
+            memory[first_beat+beat]  = beat_data;
             written[first_beat+beat] = 1'b1;
           end
         end
@@ -282,7 +282,7 @@ module sbt_tb_axi_slave (
                    response_due[0] <= cycle) begin
         code = RESP_OKAY;
         void'(response_due.pop_front());
-        presented_number = response_number.pop_front();
+        presented_number  = response_number.pop_front();
         presented_address = response_address.pop_front();
         if (longint'(presented_number) == error_burst) code = error_code;
         else if (rng.below(1000) < 32'(error_per_mille)) code = RESP_SLVERR;
@@ -293,8 +293,9 @@ module sbt_tb_axi_slave (
             for (int beat = 0; beat < BURST_BEATS; beat++) memory[first_beat+beat] = POISON;
           end
           errors_sent++;
-          note($sformatf("AXI: response %b for burst %0d at 0x%h", code, presented_number,
-                         presented_address));
+          note($sformatf(
+               "AXI: response %b for burst %0d at 0x%h", code, presented_number, presented_address
+               ));
         end
         bresp <= code;
         bid <= 4'h0;

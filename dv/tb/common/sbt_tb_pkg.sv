@@ -54,6 +54,9 @@ package sbt_tb_pkg;
   longint unsigned latency_low[MAX_HARTS] = '{default: '1};
   longint unsigned latency_high[MAX_HARTS];
 
+  // Buffer port, kept by the bound buffer monitor
+  longint unsigned buffer_meetings;  // window reads next to a funnel write of the word
+
   function automatic void fail(string message);
     error_count++;
     $display("[%0t] ERROR: %s", $time, message);
@@ -68,16 +71,37 @@ package sbt_tb_pkg;
   endfunction
 
   function automatic string format_record(record_t r);
-    return $sformatf("R %016h %0d %0d %0d %0d %016h %0d %08h %02h", r.start, r.count, r.size,
-                     r.kind, r.taken, r.target, r.priv, r.context_id, r.cause[6:0]);
+    return $sformatf(
+        "R %016h %0d %0d %0d %0d %016h %0d %08h %02h",
+        r.start,
+        r.count,
+        r.size,
+        r.kind,
+        r.taken,
+        r.target,
+        r.priv,
+        r.context_id,
+        r.cause[6:0]
+    );
   endfunction
 
   function automatic bit parse_record(string line, output record_t r);
     int fields;
     int taken;
     int cause;
-    fields = $sscanf(line, "R %h %d %d %d %d %h %d %h %h", r.start, r.count, r.size, r.kind, taken,
-                     r.target, r.priv, r.context_id, cause);
+    fields = $sscanf(
+        line,
+        "R %h %d %d %d %d %h %d %h %h",
+        r.start,
+        r.count,
+        r.size,
+        r.kind,
+        taken,
+        r.target,
+        r.priv,
+        r.context_id,
+        cause
+    );
     r.taken = taken[0];
     r.cause = cause;
     return fields == 9;
@@ -117,29 +141,53 @@ package sbt_tb_pkg;
   function automatic void add_hart_checks(int hart, string cfg_json, string wptr_arg,
                                           string elf = "", string commits = "",
                                           longint unsigned skip = 0, int coverage = COVER_NONE,
-                                          bit compare_bytes = 1'b1);
+                                          bit compare_bytes = 1'b1, string triggers = "");
     string records = $sformatf("%shart%0d.%0d.rec", out_dir, hart, session);
     string decisions = $sformatf("%shart%0d.%0d.dec", out_dir, hart, session);
     string window = $sformatf("%shart%0d.window", out_dir, hart);
     string trace = {out_dir, "sink.bin"};
+    string trigger_arg = (triggers == "") ? "" : {" --triggers ", triggers};
     if (compare_bytes)
       add_check($sformatf("compare%0d", hart), $sformatf(
-                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s",
-                records, decisions, cfg_json, trace, hart, wptr_arg));
+                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s%s",
+                records,
+                decisions,
+                cfg_json,
+                trace,
+                hart,
+                wptr_arg,
+                trigger_arg
+                ));
     if (elf == "") return;
     add_check($sformatf("window%0d", hart), $sformatf(
               "dv/tb/common/trim_commits.py --records %s --decisions %s --commits %s --skip %0d -o %s",
-              records, decisions, commits, skip, window));
+              records,
+              decisions,
+              commits,
+              skip,
+              window
+              ));
+    // The configuration bounds each overflow gap by SYNC_PER packets.
     add_check($sformatf("decode%0d", hart), $sformatf(
-              "model/sbt_model.py decode --elf %s --trace %s --check %s --hart %0d%s", elf, trace,
-              window, hart, wptr_arg));
+              "model/sbt_model.py decode --elf %s --trace %s --check %s --hart %0d --cfg %s%s",
+              elf,
+              trace,
+              window,
+              hart,
+              cfg_json,
+              wptr_arg
+              ));
     if (coverage == COVER_NONE) return;
-    add_check($sformatf("listing%0d", hart), $sformatf(
-              "model/sbt_model.py decode --elf %s --trace %s --hart %0d%s", elf, trace, hart,
-              wptr_arg));
+    add_check(
+        $sformatf("listing%0d", hart), $sformatf(
+        "model/sbt_model.py decode --elf %s --trace %s --hart %0d%s", elf, trace, hart, wptr_arg));
     add_check($sformatf("cover%0d", hart), $sformatf(
-              "dv/tb/common/cover_check.py --listing %slisting%0d.log --window %s%s", out_dir, hart,
-              window, coverage == COVER_EXACT ? " --exact" : ""));
+              "dv/tb/common/cover_check.py --listing %slisting%0d.log --window %s%s",
+              out_dir,
+              hart,
+              window,
+              coverage == COVER_EXACT ? " --exact" : ""
+              ));
   endfunction
 
   function automatic void close_checks();
@@ -150,14 +198,18 @@ package sbt_tb_pkg;
 
   function automatic void check_all_decided(int harts);
     for (int h = 0; h < harts; h++) begin
-      note($sformatf("hart %0d: decided %0d to %0d cycles after presentation", h, latency_low[h],
-                     latency_high[h]));
+      note($sformatf(
+           "hart %0d: decided %0d to %0d cycles after presentation",
+           h,
+           latency_low[h],
+           latency_high[h]
+           ));
       if (presented_cycles[h].size() != 0)
-        fail($sformatf("hart %0d: %0d presented groups never decided", h,
-                       presented_cycles[h].size()));
+        fail($sformatf("hart %0d: %0d presented groups never decided", h, presented_cycles[h].size()
+             ));
       if (expect_admit_cycle[h] != 0)
-        fail($sformatf("hart %0d: no admitted group after the reset of cycle %0d", h,
-                       expect_admit_cycle[h]));
+        fail($sformatf(
+             "hart %0d: no admitted group after the reset of cycle %0d", h, expect_admit_cycle[h]));
     end
   endfunction
 
@@ -317,8 +369,9 @@ package sbt_tb_pkg;
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited == ready_timeout) begin
-          fail($sformatf("APB %s 0x%05h: PREADY low for %0d cycles", write ? "write" : "read",
-                         address, waited));
+          fail($sformatf(
+               "APB %s 0x%05h: PREADY low for %0d cycles", write ? "write" : "read", address, waited
+               ));
           break;
         end
       end
@@ -352,8 +405,13 @@ package sbt_tb_pkg;
       logic [31:0] data;
       read(address, data);
       if ((data & mask) !== (expected & mask))
-        fail($sformatf("APB read 0x%05h = 0x%08h, expected 0x%08h under mask 0x%08h", address,
-                       data, expected, mask));
+        fail($sformatf(
+             "APB read 0x%05h = 0x%08h, expected 0x%08h under mask 0x%08h",
+             address,
+             data,
+             expected,
+             mask
+             ));
     endtask
 
     // EXPECTED ERRORS
@@ -363,8 +421,9 @@ package sbt_tb_pkg;
       bit error;
       transfer(1'b1, address, data, strobe, unused, error);
       if (!error)
-        fail($sformatf("APB write 0x%05h = 0x%08h strobe %b accepted, expected PSLVERR", address,
-                       data, strobe));
+        fail($sformatf(
+             "APB write 0x%05h = 0x%08h strobe %b accepted, expected PSLVERR", address, data, strobe
+             ));
     endtask
 
     task read_refused(input logic [16:0] address);
@@ -389,8 +448,13 @@ package sbt_tb_pkg;
         repeat (8) @(posedge vif.clk);
       end
       if (!matched)
-        fail($sformatf("APB poll 0x%05h: 0x%08h under mask 0x%08h not seen in %0d reads",
-                       address, expected, mask, tries));
+        fail($sformatf(
+             "APB poll 0x%05h: 0x%08h under mask 0x%08h not seen in %0d reads",
+             address,
+             expected,
+             mask,
+             tries
+             ));
     endtask
   endclass
 
@@ -432,8 +496,8 @@ package sbt_tb_pkg;
   // The 32nd outcome of a BMAP=32 map lands at lane 0, 1 or 2 of a group that
   // also holds an indirect jump, and at lanes 0 and 1 a trap follows in the
   // same group. Every trap clears the map, so each case starts from zero.
-  function automatic void plan_bmap_straddle(core_model core, synth_stream synth,
-                                             rand_source rng, int rounds);
+  function automatic void plan_bmap_straddle(core_model core, synth_stream synth, rand_source rng,
+                                             int rounds);
     record_queue_t group;
     for (int round = 0; round < rounds; round++) begin
       int lane = round % 3;
@@ -441,7 +505,8 @@ package sbt_tb_pkg;
       while (open_bits < 31 - lane) begin
         int lanes = (31 - lane - open_bits < 4) ? 31 - lane - open_bits : rng.between(1, 4);
         group.delete();
-        for (int i = 0; i < lanes; i++) group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
+        for (int i = 0; i < lanes; i++)
+        group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
         core.push_group(group);
         open_bits += lanes;
         if (rng.chance(20)) core.push_idle(rng.between(1, 3));
@@ -507,7 +572,9 @@ package sbt_tb_pkg;
         fail($sformatf("hart %0d: cannot open retire trace %s", hart, path));
         return 0;
       end
-      while ($fgets(line, fd) > 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         if (line.len() < 2 || line[0] != "R") continue;
         if (!parse_record(line, r)) begin
           fail($sformatf("hart %0d: bad record line in %s: %s", hart, path, line));
@@ -523,8 +590,8 @@ package sbt_tb_pkg;
     endfunction
 
     function void push_group(record_queue_t group);
-      if (group.size() > LANES) fail($sformatf("hart %0d: synthetic group of %0d records", hart,
-                                               group.size()));
+      if (group.size() > LANES)
+        fail($sformatf("hart %0d: synthetic group of %0d records", hart, group.size()));
       foreach (group[i]) records.push_back(group[i]);
       group_plan.push_back(group.size());
       planned = 1;

@@ -2,17 +2,178 @@
 import argparse
 import json
 import os
+import random
+import re
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..",
+                                "model"))
+from sbt import config as model_config  # noqa: E402
+from sbt import encoder as model_encoder  # noqa: E402
+from sbt import records as model_records  # noqa: E402
+
 MODEL_FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv")
-BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space")
+BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "context_phase")
 DEFAULTS = {"va": 64, "bmap": 32, "jtc": 0, "ras": 0, "sync_per": 4096, "priv": 0xF,
-            "stall_en": 0, "stall_limit": 1024, "ovf_space": 32}
+            "stall_en": 0, "stall_limit": 1024, "ovf_space": 32, "cmp_random": 0,
+            "context_phase": 0}
+COMPARATOR_FIELDS = tuple(model_config.COMPARATOR_FIELDS)
+NAMES = {"cmp_action": model_config.ACTIONS, "ctx_action": model_config.ACTIONS,
+         "range_mode": model_config.RANGES}
+
+# Context IDs that the bench gives its context phases, phase k first
+CONTEXT_IDS = (0x00001000, 0x00002011, 0x00003022, 0x80004033)
+
+# @N picks the first block at or after record N of the hart's retire trace
+# that covers at least BLOCK_BYTES bytes, /k the k-th block after it, and a
+# signed byte offset follows.
+BLOCK_REFERENCE = re.compile(r"^@(\d+)(?:/(\d+))?(?:([+-])(0x[0-9a-fA-F]+|\d+))?$")
+BLOCK_BYTES = 8
+MASK64 = (1 << 64) - 1
+RANDOM_DRAWS = 100
+
+
+class SettingError(Exception):
+    pass
 
 
 def hart_cfg(fields):
     return (fields["va"] | fields["bmap"] << 7 | fields["jtc"] << 13 | fields["ras"] << 18
             | fields["priv"] << 24 | fields["stall_en"] << 28)
+
+
+# TRACE REFERENCES
+def load_trace(path, limit):
+    found = model_records.read_retire(path)
+    return found[:limit] if limit else found
+
+
+def block_address(text, trace):
+    match = BLOCK_REFERENCE.match(text)
+    if not match:
+        raise SettingError(f"{text} is not a block reference")
+    first, later, sign, offset = match.groups()
+    index = int(first)
+    while index < len(trace) and (trace[index].kind == model_records.KIND_TRAP
+                                  or trace[index].size < BLOCK_BYTES):
+        index += 1
+    for _ in range(int(later or 0)):
+        index += 1
+        while index < len(trace) and trace[index].kind == model_records.KIND_TRAP:
+            index += 1
+    if index >= len(trace):
+        raise SettingError(f"{text}: no such block in the {len(trace)} records driven")
+    step = int(offset, 0) if offset else 0
+    return (trace[index].start + (-step if sign == "-" else step)) & MASK64
+
+
+# SETTINGS
+def value_of(name, text, trace):
+    if isinstance(text, int) and not isinstance(text, bool):
+        return text
+    if not isinstance(text, str):
+        raise SettingError(f"{name} value {text!r} is not a number")
+    if name in NAMES and text in NAMES[name]:
+        return NAMES[name][text]
+    if name == "cmp_addr" and text.startswith("@"):
+        if trace is None:
+            raise SettingError(f"{name} value {text} needs a program")
+        return block_address(text, trace)
+    try:
+        return int(text, 0)
+    except ValueError:
+        raise SettingError(f"{name} value {text!r} is not known") from None
+
+
+def apply_setting(fields, setting, hart, trace):
+    key, _, text = setting.partition("=")
+    target, _, key = key.rpartition(".")
+    if target and int(target) != hart:
+        return
+    key, _, index = key.partition(":")
+    if key in COMPARATOR_FIELDS:
+        count = model_config.COMPARATOR_FIELDS[key][0]
+        if not index.isdigit() or int(index) >= count:
+            raise SettingError(f"{setting}: give {key}:<0 to {count - 1}>")
+        fields[key][int(index)] = value_of(key, text, trace)
+    elif key in DEFAULTS and not index:
+        fields[key] = int(text, 0)
+    else:
+        raise SettingError(f"unknown setting {setting}")
+
+
+def random_comparators(fields, trace, generator):
+    """Comparator settings drawn around the blocks that the hart will retire."""
+    blocks = [record for record in trace if record.kind != model_records.KIND_TRAP]
+
+    def address():
+        record = generator.choice(blocks)
+        return (record.start + generator.randrange(record.size)) & MASK64
+
+    actions = list(model_config.ACTIONS.values())
+    addresses = [address() for _ in range(4)]
+    chosen = [generator.choice(actions) for _ in range(4)]
+    modes = []
+    for pair in range(model_config.PAIRS):
+        mode = generator.choice((0, 0, 1, 2, 3))
+        if mode:
+            low, high = sorted(addresses[2 * pair:2 * pair + 2])
+            if generator.random() < 0.1:
+                low, high = high, low
+            addresses[2 * pair:2 * pair + 2] = [low, high + generator.randrange(64)]
+            chosen[2 * pair + 1] = model_config.ACTION_OFF
+        modes.append(mode)
+    fields["cmp_addr"] = addresses
+    fields["cmp_action"] = chosen
+    fields["range_mode"] = modes
+    fields["ctx_value"] = [generator.choice(CONTEXT_IDS) for _ in range(2)]
+    fields["ctx_mask"] = [generator.choice((0, 0x1, 0x2, 0x3, 0xFFFFFFFF)) for _ in range(2)]
+    fields["ctx_action"] = [generator.choice((0, 0) + tuple(actions[1:])) for _ in range(2)]
+
+
+def contexts_of(trace, phase):
+    if not phase:
+        return trace
+    return [record._replace(context=CONTEXT_IDS[index // phase % len(CONTEXT_IDS)])
+            for index, record in enumerate(trace)]
+
+
+def model_config_of(fields):
+    settings = {key: fields[key] for key in MODEL_FIELDS}
+    settings.update({key: tuple(fields[key]) for key in COMPARATOR_FIELDS})
+    try:
+        return model_config.check(model_config.Config(**settings))
+    except model_config.ConfigError as error:
+        raise SettingError(str(error)) from None
+
+
+def traces_anything(settings, trace):
+    return bool(model_encoder.encode_commit_records(trace, settings).output())
+
+
+def model_json(fields):
+    """The hart's configuration for the model, with comparators only where they are set."""
+    result = {key: fields[key] for key in MODEL_FIELDS}
+    default = model_config.Config()
+    for key in COMPARATOR_FIELDS:
+        if tuple(fields[key]) == getattr(default, key):
+            continue
+        if key in NAMES:
+            names = {code: text for text, code in NAMES[key].items()}
+            result[key] = [names[value] for value in fields[key]]
+        else:
+            result[key] = [f"0x{value:x}" for value in fields[key]]
+    return result
+
+
+def comparator_plusargs(hart, fields, settings):
+    found = [f"+cmp_addr{hart}_{index}={value:016x}"
+             for index, value in enumerate(fields["cmp_addr"])]
+    for index in range(model_config.CONTEXT_COMPARATORS):
+        found.append(f"+ctx_value{hart}_{index}={fields['ctx_value'][index]:08x}")
+        found.append(f"+ctx_mask{hart}_{index}={fields['ctx_mask'][index]:08x}")
+    found.append(f"+cmp_ctrl{hart}={settings.cmp_ctrl:04x}")
+    return found
 
 
 def main():
@@ -23,58 +184,93 @@ def main():
     parser.add_argument("--cfg", nargs="+", required=True,
                         help="configuration names, one a hart, the last one repeated")
     parser.add_argument("--set", nargs="*", default=[],
-                        help="key=value for every hart, or H.key=value for hart H")
+                        help="key=value for every hart, or H.key=value for hart H, with "
+                             "key:index for one comparator")
     parser.add_argument("--progs", nargs="*", default=[],
                         help="program names, one a hart, the last one repeated")
     parser.add_argument("--prog-dir", default="build/prog")
     parser.add_argument("--retire-dir", required=True)
     parser.add_argument("--out-dir", required=True)
+    parser.add_argument("--seed", type=int, default=1, help="seed of random comparators")
+    parser.add_argument("--max-records", type=int, default=0,
+                        help="records each hart drives, 0 for the whole trace")
     args = parser.parse_args()
 
     plusargs = []
+    comparators = []
     problems = []
+    programmed = False
+    traces = {}
     for hart in range(args.harts):
         name = args.cfg[min(hart, len(args.cfg) - 1)]
         path = os.path.join(args.cfg_dir, name + ".json")
         fields = dict(DEFAULTS)
-        try:
-            with open(path) as handle:
-                fields.update(json.load(handle))
-        except (OSError, ValueError) as error:
-            problems.append(f"configuration {path}: {error}")
-            continue
-
-        for setting in args.set:
-            key, _, value = setting.partition("=")
-            target, _, key = key.rpartition(".")
-            if target and int(target) != hart:
-                continue
-            if key not in DEFAULTS:
-                problems.append(f"unknown setting {setting}")
-                continue
-            fields[key] = int(value, 0)
-
-        model_path = os.path.join(args.out_dir, f"cfg{hart}.json")
-        with open(model_path, "w") as handle:
-            json.dump({key: fields[key] for key in MODEL_FIELDS}, handle)
-            handle.write("\n")
-        plusargs.append(f"+cfg_hart{hart}={hart_cfg(fields):08x}")
-        plusargs.append(f"+cfg_json{hart}={model_path}")
-        if hart == 0:
-            plusargs += [f"+{key}={fields[key]}" for key in ("sync_per", "stall_limit", "ovf_space")]
-
+        fields.update({key: list(value) for key, value in model_config.Config()._asdict().items()
+                       if key in COMPARATOR_FIELDS})
+        trace = None
+        files = {}
         if args.progs:
             prog = args.progs[min(hart, len(args.progs) - 1)]
             files = {"retire": os.path.join(args.retire_dir, prog + ".rt"),
                      "elf": os.path.join(args.prog_dir, prog + ".elf"),
                      "commits": os.path.join(args.prog_dir, prog + ".commits")}
-            for key, path in files.items():
-                if not os.path.isfile(path):
-                    problems.append(f"hart {hart}: {path} is missing")
-                plusargs.append(f"+{key}{hart}={path}")
+            try:
+                if prog not in traces:
+                    traces[prog] = load_trace(files["retire"], args.max_records)
+                trace = traces[prog]
+            except (OSError, model_records.FormatError) as error:
+                problems.append(f"hart {hart}: {error}")
+
+        try:
+            with open(path) as handle:
+                loaded = json.load(handle)
+            for key, value in loaded.items():
+                if key in COMPARATOR_FIELDS:
+                    fields[key] = [value_of(key, item, trace) for item in value]
+                else:
+                    fields[key] = value
+            for setting in args.set:
+                apply_setting(fields, setting, hart, trace)
+            if fields["cmp_random"]:
+                if not trace:
+                    raise SettingError("cmp_random needs a program")
+                generator = random.Random(f"{args.seed}.{hart}")
+                driven = contexts_of(trace, fields["context_phase"])
+                # A draw that traces nothing leaves nothing to decode.
+                for _ in range(RANDOM_DRAWS):
+                    random_comparators(fields, trace, generator)
+                    if traces_anything(model_config_of(fields), driven):
+                        break
+                else:
+                    raise SettingError(f"no random draw in {RANDOM_DRAWS} traces a block")
+            settings = model_config_of(fields)
+        except (OSError, ValueError, SettingError) as error:
+            problems.append(f"hart {hart}, configuration {path}: {error}")
+            continue
+
+        model_path = os.path.join(args.out_dir, f"cfg{hart}.json")
+        with open(model_path, "w") as handle:
+            json.dump(model_json(fields), handle)
+            handle.write("\n")
+        plusargs.append(f"+cfg_hart{hart}={hart_cfg(fields):08x}")
+        plusargs.append(f"+cfg_json{hart}={model_path}")
+        comparators += comparator_plusargs(hart, fields, settings)
+        programmed |= any(tuple(fields[key]) != getattr(model_config.Config(), key)
+                          for key in COMPARATOR_FIELDS)
+        if hart == 0:
+            plusargs += [f"+{key}={fields[key]}"
+                         for key in ("sync_per", "stall_limit", "ovf_space", "context_phase")]
+
+        for key, file_path in files.items():
+            if not os.path.isfile(file_path):
+                problems.append(f"hart {hart}: {file_path} is missing")
+            plusargs.append(f"+{key}{hart}={file_path}")
 
     if problems:
         sys.exit("\n".join(problems))
+    # Comparator registers are written only when a hart uses them.
+    if programmed:
+        plusargs += ["+cmp_program=1"] + comparators
     print(" ".join(plusargs))
 
 

@@ -115,12 +115,12 @@ module sbt_tb_enc_fifo (
       logic [63:0] high;
       bit entry;
       if (frame < frames) begin
-        low = words[2*frame];
-        high = words[2*frame+1];
+        low   = words[2*frame];
+        high  = words[2*frame+1];
         entry = entries[2*frame];
       end else begin
-        low = '0;
-        high = '0;
+        low   = '0;
+        high  = '0;
         entry = 1'b1;
       end
       for (int b = 0; b < 8; b++) $fwrite(fd, "%c", low[8*b+:8]);

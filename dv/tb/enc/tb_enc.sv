@@ -39,21 +39,25 @@ module tb_enc;
   assign rt_cause = rif.cause;
 
   // ENCODER
-  logic        stall;
-  logic        trigger;
-  logic [63:0] time_count;
-  logic [28:0] cfg_hart;
-  logic [16:0] cfg_sync_per;
-  logic [15:0] cfg_stall_limit;
-  logic [ 7:0] cfg_ovf_space;
-  logic        hart_enable;
-  logic [ 7:0] fifo_free;
-  logic        fifo_wr_valid;
-  logic [63:0] fifo_wr_data;
-  logic        fifo_wr_entry;
-  logic        enc_idle;
-  logic [31:0] ovf_count_gray;
-  logic        fifo_clear;
+  logic         stall;
+  logic         trigger;
+  logic [ 63:0] time_count;
+  logic [ 28:0] cfg_hart;
+  logic [ 16:0] cfg_sync_per;
+  logic [ 15:0] cfg_stall_limit;
+  logic [  7:0] cfg_ovf_space;
+  logic [255:0] cfg_cmp_addr;
+  logic [ 63:0] cfg_ctx_value;
+  logic [ 63:0] cfg_ctx_mask;
+  logic [ 15:0] cfg_cmp_ctrl;
+  logic         hart_enable;
+  logic [  7:0] fifo_free;
+  logic         fifo_wr_valid;
+  logic [ 63:0] fifo_wr_data;
+  logic         fifo_wr_entry;
+  logic         enc_idle;
+  logic [ 31:0] ovf_count_gray;
+  logic         fifo_clear;
 
   assign rif.stall = stall;
 
@@ -77,6 +81,10 @@ module tb_enc;
       .cfg_sync_per   (cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space  (cfg_ovf_space),
+      .cfg_cmp_addr   (cfg_cmp_addr),
+      .cfg_ctx_value  (cfg_ctx_value),
+      .cfg_ctx_mask   (cfg_ctx_mask),
+      .cfg_cmp_ctrl   (cfg_cmp_ctrl),
       .hart_enable    (hart_enable),
       .fabric_reset   (fabric_reset),
       .fifo_free      (fifo_free),
@@ -125,8 +133,8 @@ module tb_enc;
         stall_run++;
         if (stall_run > longest_stall_run) longest_stall_run = stall_run;
         if (cfg_hart[28] !== 1'b1) fail("stall raised with STALL_EN clear");
-        if (stall_run > int'(cfg_stall_limit)) fail($sformatf("stall high for %0d cycles, limit %0d",
-                                                              stall_run, cfg_stall_limit));
+        if (stall_run > int'(cfg_stall_limit))
+          fail($sformatf("stall high for %0d cycles, limit %0d", stall_run, cfg_stall_limit));
         if (fabric_reset) fail("stall raised during the fabric reset");
       end else begin
         if (stall_run == int'(cfg_stall_limit)) stall_limit_hits++;
@@ -158,8 +166,8 @@ module tb_enc;
   endtask
 
   // Disable the hart, let the stop marker and padding out, and write the
-  // sink image and the model checks.
-  task automatic finish_run(bit decode);
+  // sink image.
+  task automatic drain_and_close();
     int waited = 0;
     core.hold = 1'b1;
     wait_cycles(4);
@@ -176,22 +184,71 @@ module tb_enc;
     if (fifo_wr_valid === 1'b1 || enc_idle !== 1'b1) fail("encoder active after enc_idle");
     core.close_log();
 
-    note($sformatf("hart 0: %0d groups, %0d records, %0d instructions, %0d words, %0d drops",
-                   core.groups_driven, core.records_driven, core.instructions_driven,
-                   fifo.words.size(), drops[0]));
+    note($sformatf(
+         "hart 0: %0d groups, %0d records, %0d instructions, %0d words, %0d drops",
+         core.groups_driven,
+         core.records_driven,
+         core.instructions_driven,
+         fifo.words.size(),
+         drops[0]
+         ));
     void'(fifo.write_image({out_dir, "sink.bin"}));
     check_all_decided(1);
+  endtask
+
+  task automatic finish_run(bit decode);
+    drain_and_close();
     if (decode)
       add_hart_checks(0, cfg_json, "", elf_path, commits_path, 0,
                       drops[0] == 0 ? COVER_EXACT : COVER_LAST);
     else add_hart_checks(0, cfg_json, "");
   endtask
 
+  // Besides the compare and the decode, every run of the storage tests is
+  // held to its decoded PC count, the PC after each overflow, the blocks its
+  // SYNCs land on, where its drops begin, and the fewest groups of the
+  // situations it was written for.
+  task automatic finish_checked(bit synthetic, bit filtered, string needs);
+    string records = $sformatf("%shart0.%0d.rec", out_dir, session);
+    string decisions = $sformatf("%shart0.%0d.dec", out_dir, session);
+    string trace = {out_dir, "sink.bin"};
+    string listing = {out_dir, "listing0.log"};
+    drain_and_close();
+    if (synthetic) begin
+      elf_path = {out_dir, "synth.elf"};
+      commits_path = {out_dir, "synth.commits"};
+      add_check("image0", $sformatf(
+                "dv/scripts/synth_image.py --records %s --elf %s --commits %s",
+                records,
+                elf_path,
+                commits_path
+                ));
+    end
+
+    // A filtered trace leaves the untraced PCs of the window undecoded, so
+    // the count check below takes the place of the cover check.
+    add_hart_checks(0, cfg_json, "", elf_path, commits_path, 0,
+                    filtered ? COVER_NONE : (drops[0] == 0 ? COVER_EXACT : COVER_LAST));
+    if (filtered)
+      add_check("listing0", $sformatf(
+                "model/sbt_model.py decode --elf %s --trace %s --hart 0", elf_path, trace));
+    add_check("checks0", $sformatf(
+              "dv/scripts/enc_checks.py --records %s --decisions %s --cfg %s --trace %s --listing %s%s",
+              records,
+              decisions,
+              cfg_json,
+              trace,
+              listing,
+              needs == "" ? "" : {" --need ", needs}
+              ));
+  endtask
+
   // SYNTHETIC HELPERS
   function automatic record_queue_t branches(int count, int lanes_left = 4);
     record_queue_t group;
-    for (int i = 0; i < count && i < lanes_left; i++)
+    for (int i = 0; i < count && i < lanes_left; i++) begin
       group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
+    end
     return group;
   endfunction
 
@@ -331,7 +388,7 @@ module tb_enc;
   endtask
 
   task automatic test_overflow_open_map();
-    record_queue_t group;
+    record_queue_t   group;
     longint unsigned marks_before;
     set_enable(1'b1);
     for (int round = 0; round < 4; round++) begin
@@ -359,12 +416,689 @@ module tb_enc;
   endtask
 
   task automatic test_bmap_straddle();
-    if (cfg_hart[12:7] != 6'd32) fail($sformatf("straddle test expects BMAP 32, got %0d", cfg_hart[12:7]));
+    if (cfg_hart[12:7] != 6'd32)
+      fail($sformatf("straddle test expects BMAP 32, got %0d", cfg_hart[12:7]));
     if (cfg_sync_per < 17'd1024) fail("straddle test expects SYNC_PER of 1024 or more");
     set_enable(1'b1);
     plan_bmap_straddle(core, synth, rng, 9);
     wait_plan_empty();
     finish_run(1'b0);
+  endtask
+
+  // SYNTHETIC PROGRAM
+  // No two blocks share an address, so the program image and commit log can
+  // be rebuilt from the drive log for the decode check. Code runs forward
+  // through regions of its own. A far transfer or a trap opens a new region,
+  // and a return or xret resumes the region it left, which nothing else
+  // enters.
+  localparam logic [63:0] LOW_BASE = 64'h0000_0000_8000_0000;
+  localparam logic [63:0] HIGH_BASE = 64'hffff_ffff_c000_0000;
+  localparam int REGION_BYTES = 1024;
+  localparam int HANDLER_BYTES = 256;
+  localparam int GROUP_BYTES = 160;  // room for any one group, gaps included
+  localparam logic [63:0] JAL_REACH = 64'h000f_0000;  // 1 MB less a margin
+  localparam int FRAMES = 64;
+
+  class program_walk;
+    rand_source source;
+    logic [63:0] pc;
+    logic [63:0] limit;
+    logic [63:0] low_next;
+    logic [63:0] high_next;
+    int priv;
+    logic [31:0] context_id;
+    int far_percent = 30;
+
+    // Resume points of calls and traps, with the end of their region
+    logic [63:0] return_pc[$];
+    logic [63:0] return_limit[$];
+    logic [63:0] trap_pc[$];
+    logic [63:0] trap_limit[$];
+    int trap_priv[$];
+    logic [31:0] trap_context[$];
+
+    function new(rand_source source, int priv, logic [31:0] context_id);
+      this.source = source;
+      this.priv = priv;
+      this.context_id = context_id;
+      low_next = LOW_BASE;
+      high_next = HIGH_BASE;
+      void'(enter(1'b0));
+    endfunction
+
+    // REGIONS
+    function logic [63:0] enter(bit high);
+      if (high) begin
+        pc = high_next;
+        limit = pc + 64'(HANDLER_BYTES);
+        high_next = limit;
+      end else begin
+        pc = low_next;
+        limit = pc + 64'(REGION_BYTES);
+        low_next = limit;
+      end
+      return pc;
+    endfunction
+
+    function int room();
+      return int'(limit - pc);
+    endfunction
+
+    function logic [63:0] near();
+      pc = pc + 64'(4 * source.between(1, 4));
+      if (pc + 64'd4 > limit) fail("synthetic region overrun by a near target");
+      return pc;
+    endfunction
+
+    // A JAL reaches the next low region only from nearby low code.
+    function bit call_reaches();
+      return low_next - pc < JAL_REACH;
+    endfunction
+
+    function void push_return(logic [63:0] address);
+      return_pc.push_back(address);
+      return_limit.push_back(limit);
+      if (return_pc.size() > FRAMES) begin
+        void'(return_pc.pop_front());
+        void'(return_limit.pop_front());
+      end
+    endfunction
+
+    // BLOCKS
+    function record_t block(int kind, int count = 0, bit taken = 0);
+      record_t r;
+      logic [63:0] fall;
+      if (count == 0) count = source.between(1, 2);
+      r = make_record(pc, count, kind, 0, 0, priv, context_id);
+      fall = pc + 64'(r.size);
+      if (fall > limit) fail("synthetic region overrun by a block");
+      pc = fall;
+      case (kind)
+        KIND_BRANCH: begin
+          r.taken = taken;
+          if (taken) r.target = near();
+        end
+        KIND_JUMP: r.target = near();
+        KIND_CALL: begin
+          if (!call_reaches()) fail("direct call out of reach");
+          push_return(fall);
+          r.target = enter(1'b0);
+        end
+        KIND_IJUMP: r.target = source.chance(far_percent) ? enter(1'b0) : near();
+        KIND_ICALL: begin
+          push_return(fall);
+          r.target = enter(1'b0);
+        end
+        KIND_RETURN: r.target = resume_call(1'b1);
+        KIND_XRET: r.target = resume_trap();
+        default: ;
+      endcase
+      return r;
+    endfunction
+
+    function record_t call_block(int count = 0);
+      return block(call_reaches() && source.chance(50) ? KIND_CALL : KIND_ICALL, count);
+    endfunction
+
+    // A miss leaves the call unresumed and goes to new code.
+    function record_t return_block(bit hit, int count = 0);
+      record_t r;
+      if (count == 0) count = source.between(1, 2);
+      r = make_record(pc, count, KIND_RETURN, 0, 0, priv, context_id);
+      if (pc + 64'(r.size) > limit) fail("synthetic region overrun by a block");
+      pc = pc + 64'(r.size);
+      r.target = resume_call(hit);
+      return r;
+    endfunction
+
+    function logic [63:0] resume_call(bit hit);
+      if (return_pc.size() == 0) return enter(1'b0);
+      if (!hit) begin
+        void'(return_pc.pop_back());
+        void'(return_limit.pop_back());
+        return enter(1'b0);
+      end
+      pc = return_pc.pop_back();
+      limit = return_limit.pop_back();
+      return pc;
+    endfunction
+
+    function record_t bridge();
+      record_t r;
+      r = make_record(pc, 1, KIND_IJUMP, 0, 0, priv, context_id);
+      r.target = enter(1'b0);
+      return r;
+    endfunction
+
+    // TRAPS
+    function record_t trap(int cause, int handler_priv, logic [31:0] handler_context);
+      logic [63:0] epc;
+      logic [63:0] handler;
+      epc = pc;
+      trap_pc.push_back(pc);
+      trap_limit.push_back(limit);
+      trap_priv.push_back(priv);
+      trap_context.push_back(context_id);
+      if (trap_pc.size() > FRAMES) begin
+        void'(trap_pc.pop_front());
+        void'(trap_limit.pop_front());
+        void'(trap_priv.pop_front());
+        void'(trap_context.pop_front());
+      end
+      handler = enter(1'b1);
+      priv = handler_priv;
+      context_id = handler_context;
+      return make_record(epc, 0, KIND_TRAP, handler, 0, handler_priv, handler_context, cause);
+    endfunction
+
+    function logic [63:0] resume_trap();
+      if (trap_pc.size() == 0) return enter(1'b0);
+      pc = trap_pc.pop_back();
+      limit = trap_limit.pop_back();
+      priv = trap_priv.pop_back();
+      context_id = trap_context.pop_back();
+      return pc;
+    endfunction
+
+    // An xret to new code at another privilege, as a handler that switches
+    // tasks does. The trapped code is not resumed.
+    function record_t xret_away(int to_priv, int count = 0);
+      record_t r;
+      if (count == 0) count = source.between(1, 2);
+      r = make_record(pc, count, KIND_XRET, 0, 0, priv, context_id);
+      if (pc + 64'(r.size) > limit) fail("synthetic region overrun by a block");
+      if (trap_pc.size() > 0) begin
+        void'(trap_pc.pop_back());
+        void'(trap_limit.pop_back());
+        void'(trap_priv.pop_back());
+        void'(trap_context.pop_back());
+      end
+      r.target = enter(1'b0);
+      priv = to_priv;
+      return r;
+    endfunction
+  endclass
+
+  program_walk walk;
+  logic [31:0] next_context = 32'h0000_0100;
+
+  function automatic logic [31:0] new_context();
+    next_context = next_context + 32'h0001_0001;
+    return next_context;
+  endfunction
+
+  function automatic int random_cause();
+    int pick = int'(rng.below(4));
+    case (pick)
+      0: return 8;
+      1: return 11;
+      2: return 32'h47;  // machine timer interrupt
+      default: return 3;
+    endcase
+  endfunction
+
+  // DIRECTED GROUPS
+  function automatic void push_walk(record_queue_t group);
+    core.push_group(group);
+    if (rng.chance(5)) core.push_idle(rng.between(1, 4));
+  endfunction
+
+  // Bridge to a new region when the next group might not fit.
+  function automatic void make_room();
+    record_queue_t group;
+    if (walk.room() >= GROUP_BYTES) return;
+    group.push_back(walk.bridge());
+    core.push_group(group);
+  endfunction
+
+  function automatic record_queue_t walk_filler();
+    record_queue_t group;
+    int lanes = rng.between(1, 4);
+    int budget = GROUP_INSTRUCTIONS;
+    int uninferable = 0;
+    make_room();
+    for (int i = 0; i < lanes; i++) begin
+      int count = rng.between(1, 2);
+      int pick = int'(rng.below(12));
+      if (count > budget - (lanes - 1 - i)) count = 1;
+      budget -= count;
+      if (pick < 5) group.push_back(walk.block(KIND_BRANCH, count, rng.chance(50)));
+      else if (pick < 6) group.push_back(walk.block(KIND_JUMP, count));
+      else if (pick < 7 || uninferable == 2) group.push_back(walk.block(KIND_NONE, count));
+      else begin
+        uninferable++;
+        if (pick < 9) group.push_back(walk.block(KIND_IJUMP, count));
+        else if (pick < 10 || walk.return_pc.size() == 0) group.push_back(walk.call_block(count));
+        else group.push_back(walk.return_block(rng.chance(85), count));
+      end
+    end
+    return group;
+  endfunction
+
+  // A trap in the middle of a group, and the handler's xret in the next one
+  function automatic void push_trap_round(int handler_priv);
+    record_queue_t group;
+    logic [31:0] handler_context;
+    make_room();
+    group.push_back(walk.block(rng.chance(50) ? KIND_BRANCH : KIND_NONE, 0, rng.chance(30)));
+    handler_context = rng.chance(30) ? new_context() : walk.context_id;
+    group.push_back(walk.trap(random_cause(), handler_priv, handler_context));
+    group.push_back(walk.block(KIND_NONE));
+    push_walk(group);
+    group.delete();
+    group.push_back(walk.block(KIND_BRANCH, 1, rng.chance(50)));
+    group.push_back(walk.block(KIND_XRET));
+    group.push_back(walk.block(KIND_NONE));
+    push_walk(group);
+  endfunction
+
+  // Two trap records, the second one in the first handler
+  function automatic record_queue_t two_trap_group();
+    record_queue_t group;
+    group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_JUMP));
+    group.push_back(walk.trap(random_cause(), 3, walk.context_id));
+    group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH, 0, rng.chance(50)));
+    group.push_back(walk.trap(random_cause(), 3, rng.chance(20) ? new_context() : walk.context_id));
+    return group;
+  endfunction
+
+  // Four barriers a group, from context changes and traps
+  function automatic record_queue_t barrier_group();
+    record_queue_t group;
+    int pick = int'(rng.below(3));
+    make_room();
+    case (pick)
+      0: begin
+        for (int i = 0; i < 4; i++) begin
+          walk.context_id = new_context();
+          group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH, 0, rng.chance(50)));
+        end
+      end
+      1: begin
+        walk.context_id = new_context();
+        group.push_back(walk.block(KIND_NONE));
+        group.push_back(walk.trap(random_cause(), 3, new_context()));
+        walk.context_id = new_context();
+        group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_JUMP));
+        group.push_back(walk.trap(random_cause(), 3, new_context()));
+      end
+      default: begin
+        walk.context_id = new_context();
+        group.push_back(walk.block(KIND_BRANCH, 0, rng.chance(50)));
+        group.push_back(walk.trap(random_cause(), 3, new_context()));
+        walk.context_id = new_context();
+        group.push_back(walk.block(KIND_NONE));
+        walk.context_id = new_context();
+        group.push_back(walk.block(KIND_NONE));
+      end
+    endcase
+    return group;
+  endfunction
+
+  // TRAFFIC
+  localparam int TRAFFIC_TRAPS = 1;
+  localparam int TRAFFIC_TWO_TRAPS = 2;
+  localparam int TRAFFIC_BARRIERS = 3;
+
+  function automatic void push_traffic(int mode);
+    case (mode)
+      TRAFFIC_TRAPS: begin
+        int pick = int'(rng.below(10));
+        if (pick < 4) push_trap_round(3);
+        else if (pick < 5) begin
+          walk.context_id = new_context();
+          push_walk(walk_filler());
+        end else push_walk(walk_filler());
+      end
+      TRAFFIC_TWO_TRAPS: core.push_group(two_trap_group());
+      TRAFFIC_BARRIERS: begin
+        push_walk(rng.chance(80) ? barrier_group() : walk_filler());
+        core.push_idle(rng.between(8, 14));
+      end
+      default: push_walk(walk_filler());
+    endcase
+  endfunction
+
+  task automatic run_traffic(int cycles, int mode);
+    repeat (cycles) begin
+      while (core.group_plan.size() < 4) push_traffic(mode);
+      @(posedge clk_core);
+    end
+  endtask
+
+  task automatic traffic_until_drop(int mode, int limit);
+    longint unsigned previous = drops[0];
+    int waited = 0;
+    while (drops[0] == previous && waited < limit) begin
+      run_traffic(1, mode);
+      waited++;
+    end
+    if (drops[0] == previous) fail($sformatf("no group dropped within %0d cycles", limit));
+  endtask
+
+  task automatic traffic_until_marker(int mode, int limit);
+    longint unsigned previous = ovf_marks[0];
+    int waited = 0;
+    while (ovf_marks[0] == previous && waited < limit) begin
+      run_traffic(1, mode);
+      waited++;
+    end
+    if (ovf_marks[0] == previous) fail($sformatf("no overflow marker within %0d cycles", limit));
+  endtask
+
+  task automatic let_plan_out();
+    while (core.group_plan.size() > 0) @(posedge clk_core);
+  endtask
+
+  // End on admitted groups, so that the last overflow gap closes with a SYNC
+  // rather than with the STOP of the disable.
+  task automatic settle(int mode);
+    fifo.hold = 1'b0;
+    fifo.drain_percent = 100;
+    if (in_drop[0]) traffic_until_marker(mode, 4000);
+    let_plan_out();
+    repeat (40) begin
+      push_walk(walk_filler());
+      core.push_idle(4);
+    end
+    let_plan_out();
+  endtask
+
+  // STORAGE TESTS
+  // A periodic SYNC falls at lane 0 of a group, on a block reached by
+  // fall-through, and an indirect target follows in the same group.
+  task automatic test_periodic_target();
+    record_queue_t group;
+    if (cfg_sync_per != 17'd16) fail("periodic test expects SYNC_PER 16");
+    fifo.drain_percent = rng.between(80, 100);
+    set_enable(1'b1);
+    for (int i = 0; i < 700; i++) begin
+      make_room();
+      group.delete();
+      group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH));
+      if (rng.chance(70) || walk.return_pc.size() == 0) group.push_back(walk.block(KIND_IJUMP));
+      else if (rng.chance(50)) group.push_back(walk.return_block(rng.chance(70)));
+      else group.push_back(walk.block(KIND_ICALL));
+      group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH));
+      if (rng.chance(40)) group.push_back(walk.block(KIND_BRANCH, 1));
+      push_walk(group);
+      if (core.group_plan.size() > 16) let_plan_out();
+      if (rng.chance(30)) core.push_idle(1);
+      if (rng.chance(3)) fifo.drain_percent = rng.between(80, 100);
+    end
+    let_plan_out();
+    finish_checked(1'b1, 1'b0, "periodic_target=30");
+  endtask
+
+  // A return that hits the return stack, then a trap record in the same
+  // group, at the return address or one block after it.
+  task automatic test_return_trap();
+    record_queue_t group;
+    logic [31:0] handler_context;
+    int bodies;
+    fifo.drain_percent = rng.between(80, 100);
+    set_enable(1'b1);
+    for (int round = 0; round < 200; round++) begin
+      make_room();
+      group.delete();
+      group.push_back(walk.block(KIND_BRANCH, 0, rng.chance(50)));
+      group.push_back(walk.call_block());
+      push_walk(group);
+      bodies = rng.between(0, 2);
+      repeat (bodies) begin
+        group.delete();
+        repeat (rng.between(1, 3)) group.push_back(walk.block(KIND_BRANCH, 1, rng.chance(50)));
+        push_walk(group);
+      end
+
+      group.delete();
+      group.push_back(walk.return_block(!rng.chance(10)));
+      if (rng.chance(40)) group.push_back(walk.block(KIND_NONE, 1));
+      handler_context = rng.chance(30) ? new_context() : walk.context_id;
+      group.push_back(walk.trap(random_cause(), 3, handler_context));
+      group.push_back(walk.block(KIND_NONE, 1));
+      push_walk(group);
+
+      group.delete();
+      group.push_back(walk.block(KIND_BRANCH, 1, rng.chance(50)));
+      group.push_back(walk.block(KIND_XRET));
+      group.push_back(walk.block(KIND_NONE));
+      push_walk(group);
+      if (rng.chance(30)) push_walk(walk_filler());
+      core.push_idle(rng.between(2, 8));
+      if (core.group_plan.size() > 16) let_plan_out();
+    end
+    let_plan_out();
+    finish_checked(1'b1, 1'b0, "return_trap=100");
+  endtask
+
+  // Tens of overflows, each held into the drop for a while, with traps and
+  // context changes around every recovery.
+  task automatic test_overflow_recovery();
+    set_enable(1'b1);
+    run_traffic(50, TRAFFIC_TRAPS);
+    for (int episode = 0; episode < 40; episode++) begin
+      fifo.hold = 1'b1;
+      traffic_until_drop(TRAFFIC_TRAPS, 4000);
+      run_traffic(rng.between(0, 40), TRAFFIC_TRAPS);
+      fifo.hold = 1'b0;
+      fifo.drain_percent = rng.between(50, 100);
+      traffic_until_marker(TRAFFIC_TRAPS, 4000);
+      run_traffic(rng.between(0, 150), TRAFFIC_TRAPS);
+    end
+    settle(TRAFFIC_TRAPS);
+    note($sformatf("%0d overflow markers", ovf_marks[0]));
+    finish_checked(1'b1, 1'b0, "overflow_sync=40");
+  endtask
+
+  // Stall mode with two trap records in every group. A drop is legal only
+  // after the stall fell at STALL_LIMIT.
+  bit check_stall_drops;
+  int limit_hits_seen;
+  longint unsigned drops_seen;
+  longint unsigned marks_seen;
+  int stall_drop_errors;
+
+  always @(negedge clk_core) begin
+    if (check_stall_drops) begin
+      if (drops[0] != drops_seen && limit_hits_seen == stall_limit_hits && stall_drop_errors < 5) begin
+        fail($sformatf(
+             "group dropped while the stall held (stall run %0d of %0d cycles)",
+             stall_run,
+             cfg_stall_limit
+             ));
+        stall_drop_errors++;
+      end
+      drops_seen = drops[0];
+      if (ovf_marks[0] != marks_seen) limit_hits_seen = stall_limit_hits;
+      marks_seen = ovf_marks[0];
+    end
+  end
+
+  task automatic test_stall_two_traps();
+    int limit = int'(cfg_stall_limit);
+    if (cfg_hart[28] !== 1'b1) fail("stall test needs STALL_EN in the configuration");
+    fifo.drain_percent = 100;
+    set_enable(1'b1);
+    run_traffic(20, TRAFFIC_TWO_TRAPS);
+    check_stall_drops = 1'b1;
+
+    // Held below the limit
+    for (int round = 0; round < 6; round++) begin
+      fifo.hold = 1'b1;
+      run_traffic(rng.between(limit / 4, limit * 3 / 4), TRAFFIC_TWO_TRAPS);
+      fifo.hold = 1'b0;
+      run_traffic(rng.between(20, 200), TRAFFIC_TWO_TRAPS);
+    end
+    note($sformatf("longest stall %0d cycles while held below the limit", longest_stall_run));
+    if (longest_stall_run == 0) fail("stall never rose with the FIFO held full");
+    if (drops[0] != 0) fail($sformatf("%0d groups dropped while the stall held", drops[0]));
+
+    // Held past the limit
+    for (int round = 0; round < 3; round++) begin
+      fifo.hold = 1'b1;
+      run_traffic(3 * limit, TRAFFIC_TWO_TRAPS);
+      fifo.hold = 1'b0;
+      traffic_until_marker(TRAFFIC_TWO_TRAPS, 4000);
+      run_traffic(rng.between(20, 200), TRAFFIC_TWO_TRAPS);
+    end
+    let_plan_out();
+    wait_cycles(100);
+    check_stall_drops = 1'b0;
+    note($sformatf(
+         "longest stall %0d cycles, %0d stalls at the limit, %0d drops, %0d markers",
+         longest_stall_run,
+         stall_limit_hits,
+         drops[0],
+         ovf_marks[0]
+         ));
+    if (stall_limit_hits < 3) fail("stall did not reach STALL_LIMIT in every long hold");
+    finish_checked(1'b1, 1'b0, "overflow_sync=3");
+  endtask
+
+  // Groups of four barriers each with the FIFO held, so the barrier payloads
+  // outrun the main entries.
+  task automatic test_barrier_full();
+    set_enable(1'b1);
+    run_traffic(30, TRAFFIC_BARRIERS);
+    for (int round = 0; round < 10; round++) begin
+      fifo.hold = 1'b1;
+      traffic_until_drop(TRAFFIC_BARRIERS, 4000);
+      run_traffic(rng.between(0, 30), TRAFFIC_BARRIERS);
+      fifo.hold = 1'b0;
+      fifo.drain_percent = rng.between(40, 100);
+      traffic_until_marker(TRAFFIC_BARRIERS, 4000);
+      run_traffic(rng.between(20, 200), TRAFFIC_BARRIERS);
+    end
+    settle(TRAFFIC_BARRIERS);
+    finish_checked(1'b1, 1'b0, "four_barriers=200 overflow_sync=10");
+  endtask
+
+  // Groups with three compressions or three barriers. Only machine mode is
+  // traced, so an xret into user code ends its group with a STOP.
+  task automatic test_multi_pass();
+    record_queue_t group;
+    if (cfg_hart[27:24] != 4'b1000) fail("multi-pass test expects the machine-only filter");
+    walk.priv = 3;
+    fifo.drain_percent = rng.between(80, 100);
+    set_enable(1'b1);
+    repeat (10) push_walk(walk_filler());
+    for (int round = 0; round < 240; round++) begin
+      make_room();
+      group.delete();
+      case (round % 4)
+        // Trap, handler xret into user code, user block
+        0: begin
+          if (rng.chance(50)) walk.context_id = new_context();
+          group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH));
+          group.push_back(walk.trap(random_cause(), 3, walk.context_id));
+          group.push_back(walk.xret_away(0));
+          group.push_back(walk.block(KIND_NONE));
+          push_walk(group);
+          repeat (rng.between(0, 2)) push_walk(walk_filler());
+          make_room();
+          group.delete();
+          group.push_back(walk.block(KIND_NONE));
+          group.push_back(walk.trap(8, 3, walk.context_id));
+          group.push_back(walk.block(KIND_NONE));
+          push_walk(group);
+        end
+        // Returns that miss around one or two context changes
+        1: begin
+          group.push_back(walk.block(KIND_NONE));
+          group.push_back(walk.block(KIND_ICALL));
+          push_walk(group);
+          group.delete();
+          group.push_back(walk.return_block(1'b0));
+          if (rng.chance(50)) begin
+            walk.context_id = new_context();
+            group.push_back(walk.block(KIND_NONE, 1));
+          end
+          walk.context_id = new_context();
+          group.push_back(walk.block(KIND_BRANCH, 1, rng.chance(50)));
+          group.push_back(walk.return_block(1'b0));
+          push_walk(group);
+        end
+        // Two traps with a context change between them
+        2: begin
+          group.push_back(walk.block(KIND_NONE));
+          group.push_back(walk.trap(random_cause(), 3, walk.context_id));
+          walk.context_id = new_context();
+          group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_JUMP));
+          group.push_back(walk.trap(random_cause(), 3, walk.context_id));
+          push_walk(group);
+        end
+        // New context, trap, handler block ending in an indirect jump
+        default: begin
+          walk.context_id = new_context();
+          group.push_back(walk.block(KIND_NONE));
+          group.push_back(walk.trap(random_cause(), 3, walk.context_id));
+          group.push_back(walk.block(rng.chance(50) ? KIND_IJUMP : KIND_ICALL));
+          push_walk(group);
+        end
+      endcase
+      repeat (rng.between(0, 2)) push_walk(walk_filler());
+      core.push_idle(rng.between(3, 8));
+      if (core.group_plan.size() > 16) let_plan_out();
+    end
+    repeat (5) push_walk(walk_filler());
+    let_plan_out();
+    finish_checked(1'b1, 1'b1, "three_compressions=40 three_barriers=60 four_items=40");
+  endtask
+
+  // The syscall loop traced in user mode only. In most stretches the FIFO
+  // is kept nearly full in user code and held through the kernel, so the
+  // groups that trace nothing meet a full back end. From every third stretch
+  // on, the FIFO is held through user and kernel code until groups have been
+  // dropped, and let go inside the kernel, so the recovery falls where
+  // nothing is traced.
+  task automatic test_filter_syscall();
+    int kernel_stretches = 0;
+    int full_stretches = 0;
+    int kernel_recoveries = 0;
+    int kernel_cycles = 0;
+    bit in_kernel = 1'b0;
+    bit overrun = 1'b0;
+    longint unsigned drops_armed = 0;
+    longint unsigned markers_seen = 0;
+    if (cfg_hart[27:24] != 4'b0001) fail("filter test expects the user-only filter");
+    if (cfg_sync_per != 17'd16) fail("filter test expects SYNC_PER 16");
+    void'(core.load_retire(retire_path, max_records));
+    core.bubble_percent = 0;
+    fifo.drain_percent  = 100;
+    set_enable(1'b1);
+    while (!core.finished()) begin
+      bit kernel = core.records.size() > 0 && !cfg_hart[24+core.records[0].priv];
+      if (kernel && !in_kernel) begin
+        kernel_stretches++;
+        kernel_cycles = 0;
+      end
+      if (!kernel && in_kernel) begin
+        if (!overrun && fifo_free == 8'd0) full_stretches++;
+        if (overrun && drops[0] != drops_armed) overrun = 1'b0;
+        else if (!overrun && kernel_stretches % 3 == 2) begin
+          overrun = 1'b1;
+          drops_armed = drops[0];
+        end
+      end
+      if (kernel) kernel_cycles++;
+      if (ovf_marks[0] != markers_seen && kernel) kernel_recoveries++;
+      markers_seen = ovf_marks[0];
+      in_kernel = kernel;
+
+      if (overrun) fifo.hold = !(kernel && kernel_cycles > 4 && drops[0] != drops_armed);
+      else fifo.hold = kernel || fifo_free > 8'd2;
+      @(posedge clk_core);
+    end
+    note($sformatf(
+         "%0d kernel stretches, %0d held with the FIFO full, %0d recoveries in the kernel",
+         kernel_stretches,
+         full_stretches,
+         kernel_recoveries
+         ));
+    if (full_stretches < 10) fail("fewer than 10 kernel stretches met a full FIFO");
+    if (kernel_recoveries < 3) fail("fewer than 3 overflow recoveries fell in the kernel");
+    finish_checked(1'b0, 1'b1, "");
   endtask
 
   // MAIN
@@ -373,6 +1107,11 @@ module tb_enc;
   int sync_per = 4096;
   int stall_limit = 1024;
   int ovf_space = 32;
+  // Comparators stay off unless a test's plusargs set them
+  logic [255:0] cmp_addr = '0;
+  logic [63:0] ctx_value = '0;
+  logic [63:0] ctx_mask = '0;
+  logic [15:0] cmp_ctrl = '0;
 
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -382,6 +1121,10 @@ module tb_enc;
     void'($value$plusargs("sync_per=%d", sync_per));
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("ovf_space=%d", ovf_space));
+    void'($value$plusargs("cmp_addr=%h", cmp_addr));
+    void'($value$plusargs("ctx_value=%h", ctx_value));
+    void'($value$plusargs("ctx_mask=%h", ctx_mask));
+    void'($value$plusargs("cmp_ctrl=%h", cmp_ctrl));
     void'($value$plusargs("max_records=%d", max_records));
     void'($value$plusargs("retire0=%s", retire_path));
     void'($value$plusargs("elf0=%s", elf_path));
@@ -391,6 +1134,7 @@ module tb_enc;
     rng = new(64'(seed));
     synth = new(rng, 64'h0000_0000_8000_0000, 0, 32'h0000_0011);
     core = new(0, rif, 32'(seed));
+    walk = new(rng, 0, 32'h0000_0011);
     core.bubble_percent = rng.between(0, 30);
     fifo.drain_percent = rng.between(30, 67);
     if (cfg_json == "") fail("no +cfg_json0 for the model check");
@@ -412,6 +1156,10 @@ module tb_enc;
     cfg_sync_per = 17'(sync_per);
     cfg_stall_limit = 16'(stall_limit);
     cfg_ovf_space = 8'(ovf_space);
+    cfg_cmp_addr = cmp_addr;
+    cfg_ctx_value = ctx_value;
+    cfg_ctx_mask = ctx_mask;
+    cfg_cmp_ctrl = cmp_ctrl;
     wait_cycles(5);
     @(negedge clk_core);
     rst_core_n = 1'b1;
@@ -427,6 +1175,13 @@ module tb_enc;
       "enc_stall_limit": test_stall_limit();
       "enc_overflow_open_map": test_overflow_open_map();
       "enc_bmap_straddle": test_bmap_straddle();
+      "enc_periodic_target": test_periodic_target();
+      "enc_return_trap": test_return_trap();
+      "enc_overflow_recovery": test_overflow_recovery();
+      "enc_stall_two_traps": test_stall_two_traps();
+      "enc_barrier_full": test_barrier_full();
+      "enc_multi_pass": test_multi_pass();
+      "enc_filter_syscall": test_filter_syscall();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -27,6 +27,7 @@ module tb_top;
   localparam logic [16:0] REG_ERR_ADDR_HI = 17'h044;
   localparam logic [16:0] REG_HART_CFG = 17'h100;
   localparam logic [16:0] REG_OVF_COUNT = 17'h140;
+  localparam logic [16:0] REG_TRIG_STATUS = 17'h048;
   localparam logic [16:0] BUFFER_WINDOW = 17'h10000;
 
   localparam logic [31:0] CTRL_EN = 32'h1;
@@ -49,10 +50,12 @@ module tb_top;
   logic rst_fabric_n;
   int core_half_ps = 833;
   int fabric_half_ps = 1250;
+  bit core_clock_stopped;  // holds clk_core low from its next falling edge
+  longint unsigned fabric_cycle;
 
   always begin
     #(core_half_ps);
-    clk_core = ~clk_core;
+    if (clk_core || !core_clock_stopped) clk_core = ~clk_core;
   end
 
   always begin
@@ -61,25 +64,26 @@ module tb_top;
   end
 
   always @(posedge clk_core) core_cycle++;
+  always @(posedge clk_fabric) fabric_cycle++;
 
   // RETIRE PORTS
-  logic [  4*HARTS-1:0] rt_valid;
-  logic [ 64*4*HARTS-1:0] rt_start;
-  logic [  4*4*HARTS-1:0] rt_count;
-  logic [  6*4*HARTS-1:0] rt_size;
-  logic [  4*4*HARTS-1:0] rt_kind;
-  logic [  4*HARTS-1:0] rt_taken;
-  logic [ 64*4*HARTS-1:0] rt_target;
-  logic [  2*4*HARTS-1:0] rt_priv;
-  logic [ 32*4*HARTS-1:0] rt_context;
-  logic [  7*4*HARTS-1:0] rt_cause;
-  logic [      HARTS-1:0] stall;
-  logic [      HARTS-1:0] trigger;
-  logic [           63:0] time_gray;
-  logic [           63:0] time_binary;
+  logic      [   4*HARTS-1:0] rt_valid;
+  logic      [64*4*HARTS-1:0] rt_start;
+  logic      [ 4*4*HARTS-1:0] rt_count;
+  logic      [ 6*4*HARTS-1:0] rt_size;
+  logic      [ 4*4*HARTS-1:0] rt_kind;
+  logic      [   4*HARTS-1:0] rt_taken;
+  logic      [64*4*HARTS-1:0] rt_target;
+  logic      [ 2*4*HARTS-1:0] rt_priv;
+  logic      [32*4*HARTS-1:0] rt_context;
+  logic      [ 7*4*HARTS-1:0] rt_cause;
+  logic      [     HARTS-1:0] stall;
+  logic      [     HARTS-1:0] trigger;
+  logic      [          63:0] time_gray;
+  logic      [          63:0] time_binary;
 
-  core_model cores[HARTS];
-  bit plusargs_read;
+  core_model                  cores         [HARTS];
+  bit                         plusargs_read;
 
   for (genvar h = 0; h < HARTS; h++) begin : g_hart
     sbt_tb_retire_if rif (.clk(clk_core));
@@ -260,17 +264,20 @@ module tb_top;
       if (rst_core_n !== 1'b1) begin
         if (core_reset_edges > 1 && stall[h] !== 1'b0)
           fail($sformatf("hart %0d: stall high during the core reset", h));
+        if (core_reset_edges > 1 && trigger[h] !== 1'b0)
+          fail($sformatf("hart %0d: trigger high during the core reset", h));
         stall_run[h] = 0;
       end else begin
         if ($isunknown(stall[h])) fail($sformatf("hart %0d: stall unknown", h));
-        if (trigger[h] !== 1'b0) fail($sformatf("hart %0d: trigger not low", h));
+        if ($isunknown(trigger[h])) fail($sformatf("hart %0d: trigger unknown", h));
         if (stall[h] === 1'b1) begin
           stall_run[h]++;
-          if (stall_run[h] == 1 && drop_legal_until[h] < 0) drop_legal_until[h] = longint'(core_cycle) + 8;
+          if (stall_run[h] == 1 && drop_legal_until[h] < 0)
+            drop_legal_until[h] = longint'(core_cycle) + 8;
           if (hart_cfg[h][28] !== 1'b1) fail($sformatf("hart %0d: stall with STALL_EN clear", h));
           if (stall_run[h] > stall_limit)
-            fail($sformatf("hart %0d: stall high for %0d cycles, limit %0d", h, stall_run[h],
-                           stall_limit));
+            fail($sformatf(
+                 "hart %0d: stall high for %0d cycles, limit %0d", h, stall_run[h], stall_limit));
           if (rst_fabric_n !== 1'b1 && core_cycle > fabric_reset_cycle + 8)
             fail($sformatf("hart %0d: stall high during the fabric reset", h));
         end else begin
@@ -356,6 +363,384 @@ module tb_top;
     core_cycles(4);
   endtask
 
+  // COMPARATORS
+  localparam logic [16:0] REG_CMP = 17'h200;
+  localparam int CMP_STRIDE = 64;
+  localparam int CMP_ADDR_LO = 'h00;  // plus 8 per address comparator
+  localparam int CMP_CTX_VALUE = 'h20;  // plus 8 per context comparator
+  localparam int CMP_CTX_MASK = 'h24;
+  localparam int CMP_CTRL = 'h30;
+  localparam int CMP_FIRST_RESERVED = 'h34;
+  localparam int CMP_WORDS = 16;
+  localparam int ADDRESS_COMPARATORS = 4;
+  localparam int CONTEXT_COMPARATORS = 2;
+  localparam int ACTION_START = 1;
+  localparam int ACTION_STOP = 2;
+  localparam int ACTION_TRIGGER = 3;
+  localparam int MODE_SINGLE = 0;
+  localparam int MODE_INCLUDE = 2;
+  localparam int MODE_EXCLUDE = 3;
+  localparam int CTRL_CONTEXT_LSB = 8;
+  localparam int CTRL_RANGE_LSB = 12;
+
+  // Context IDs of the context phases, as in the bench configuration script
+  localparam logic [31:0] CONTEXT_IDS[4] = '{
+      32'h0000_1000,
+      32'h0000_2011,
+      32'h0000_3022,
+      32'h8000_4033
+  };
+
+  // Loop bounds held in variables keep Verilator from unrolling the loops
+  // below into every caller.
+  int hart_count = HARTS;
+  int lane_count = LANES;
+  int address_count = ADDRESS_COMPARATORS;
+  int context_count = CONTEXT_COMPARATORS;
+  int pair_count = 2;
+  int cmp_last = CMP_CTRL;
+  int cmp_end = 4 * CMP_WORDS;
+
+  bit cmp_program;
+  bit cmp_start_armed[HARTS];
+  logic [63:0] cmp_addr[HARTS][ADDRESS_COMPARATORS];
+  logic [31:0] ctx_value[HARTS][CONTEXT_COMPARATORS];
+  logic [31:0] ctx_mask[HARTS][CONTEXT_COMPARATORS];
+  logic [15:0] cmp_ctrl[HARTS];
+  int context_phase;
+
+  function automatic logic [16:0] cmp_register(int hart, int offset);
+    return REG_CMP + 17'(CMP_STRIDE * hart + offset);
+  endfunction
+
+  function automatic logic [31:0] cmp_word(int hart, int offset);
+    if (offset < CMP_CTX_VALUE) begin
+      logic [63:0] address = cmp_addr[hart][offset/8];
+      return (offset % 8 == 0) ? address[31:0] : address[63:32];
+    end
+    if (offset < CMP_CTRL) begin
+      int index = (offset - CMP_CTX_VALUE) / 8;
+      return (offset % 8 == 0) ? ctx_value[hart][index] : ctx_mask[hart][index];
+    end
+    return {16'h0, cmp_ctrl[hart]};
+  endfunction
+
+  task automatic write_comparators(int hart);
+    for (int offset = 0; offset <= cmp_last; offset += 4)
+      apb.write(cmp_register(hart, offset), cmp_word(hart, offset));
+  endtask
+
+  task automatic check_comparators(int hart);
+    for (int offset = 0; offset <= cmp_last; offset += 4)
+      apb.check(cmp_register(hart, offset), cmp_word(hart, offset));
+  endtask
+
+  // Every comparator word of the harts written with other bits, each refused
+  task automatic comparator_writes_refused(logic [7:0] harts);
+    for (int h = 0; h < hart_count; h++) begin
+      if (!harts[h]) continue;
+      for (int offset = 0; offset <= cmp_last; offset += 4) begin
+        apb.write_refused(cmp_register(h, offset), cmp_word(h, offset) ^ 32'h0000_5555);
+      end
+      check_comparators(h);
+    end
+  endtask
+
+  // CONTEXT IDS
+  // Replay programs run in one context, so the bench gives records their
+  // context IDs. The drive log carries them to the model.
+  task automatic set_contexts(int hart, int first, int count, logic [31:0] context_id);
+    for (int i = first; i < first + count && i < cores[hart].records.size(); i++)
+      cores[hart].records[i].context_id = context_id;
+  endtask
+
+  task automatic apply_context_phases();
+    if (context_phase == 0) return;
+    for (int h = 0; h < hart_count; h++)
+      for (int i = 0; i < cores[h].records.size(); i++)
+        cores[h].records[i].context_id = CONTEXT_IDS[(i/context_phase)%4];
+  endtask
+
+  // TRIGGER PULSES
+  // The falling edge holds the value that the next rising edge samples, so a
+  // pulse seen there belongs to cycle core_cycle + 1.
+  longint unsigned trigger_cycles[HARTS][$];
+  realtime trigger_times[HARTS][$];
+  int trigger_session[HARTS];
+
+  always @(negedge clk_core) begin
+    for (int h = 0; h < hart_count; h++) begin
+      if (rst_core_n !== 1'b1 || trigger[h] !== 1'b1) continue;
+      if (trigger_session[h] != session) begin
+        trigger_cycles[h].delete();
+        trigger_times[h].delete();
+        trigger_session[h] = session;
+      end
+      trigger_cycles[h].push_back(core_cycle + 1);
+      trigger_times[h].push_back($realtime);
+    end
+  end
+
+  function automatic string write_triggers(int hart);
+    string path = $sformatf("%shart%0d.%0d.trg", out_dir, hart, session);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return "";
+    end
+    if (trigger_session[hart] == session)
+      foreach (trigger_cycles[hart][i]) $fwrite(fd, "%0d\n", trigger_cycles[hart][i]);
+    $fclose(fd);
+    return path;
+  endfunction
+
+  // TRIG_STATUS
+  // A bit must be set once a pulse came after its last clear and at least
+  // TRIG_STATUS_CYCLES before the read, and clear when no pulse came from
+  // that long ahead of the clear up to the read. The margin over the
+  // specified 8 fabric cycles covers the read's own access phase.
+  localparam int TRIG_STATUS_CYCLES = 10;
+  realtime trig_clear_time[HARTS];
+
+  task automatic check_trig_status(string when);
+    logic [31:0] status;
+    realtime read_time;
+    realtime window = real'(TRIG_STATUS_CYCLES * 2 * fabric_half_ps);
+    apb.read(REG_TRIG_STATUS, status);
+    read_time = $realtime;
+    if (status[31:HARTS] != 0) fail($sformatf("%s: TRIG_STATUS 0x%08h", when, status));
+    for (int h = 0; h < hart_count; h++) begin
+      bit must_set = 1'b0;
+      bit may_set = 1'b0;
+      foreach (trigger_times[h][i]) begin
+        realtime pulse = trigger_times[h][i];
+        if (pulse > trig_clear_time[h] && pulse + window < read_time) must_set = 1'b1;
+        if (pulse + window > trig_clear_time[h]) may_set = 1'b1;
+      end
+      if (must_set && !status[h])
+        fail($sformatf("%s: TRIG_STATUS bit %0d clear after a pulse", when, h));
+      if (!may_set && status[h])
+        fail($sformatf("%s: TRIG_STATUS bit %0d set without a pulse since its clear", when, h));
+    end
+    note($sformatf("%s: TRIG_STATUS 0x%02h", when, status[HARTS-1:0]));
+  endtask
+
+  task automatic clear_trig_status(logic [7:0] bits);
+    apb.write(REG_TRIG_STATUS, {24'h0, bits});
+    for (int h = 0; h < hart_count; h++) if (bits[h]) trig_clear_time[h] = $realtime;
+  endtask
+
+  // Sticky bits read, a write of 0 changes nothing, and a write of 1 clears
+  // them once the cores are held.
+  task automatic finish_trig_status();
+    check_trig_status("after the session");
+    apb.write(REG_TRIG_STATUS, 32'h0);
+    check_trig_status("after writing 0");
+    clear_trig_status(8'hff);
+    fabric_cycles(TRIG_STATUS_CYCLES);
+    apb.check(REG_TRIG_STATUS, 32'h0);
+  endtask
+
+  // COMPARATOR CASES
+  // A short reading of the comparator rules at the retire ports, kept only
+  // to show that a test reached the cases it was written for. The model
+  // decides every expected byte and pulse.
+  typedef enum int {
+    CASE_ADDRESS_START,
+    CASE_ADDRESS_STOP,
+    CASE_ADDRESS_TRIGGER,
+    CASE_CONTEXT_START,
+    CASE_CONTEXT_STOP,
+    CASE_CONTEXT_TRIGGER,
+    CASE_ENTRY,
+    CASE_MIDDLE,
+    CASE_INCLUDE,
+    CASE_EXCLUDE,
+    CASE_STRADDLE_END,
+    CASE_ONE_BLOCK,
+    CASE_ONE_GROUP,
+    CASE_TRIGGER_OFF,
+    CASE_STOP_DROPPED,
+    CASE_START_DROPPED,
+    CASE_TRIGGER_DROPPED,
+    CASE_OFF_AT_MARKER,
+    CASES
+  } case_t;
+
+  int case_count = CASES;
+
+  localparam int FLAG_START = 0;
+  localparam int FLAG_STOP = 1;
+  localparam int FLAG_TRIGGER = 2;
+
+  longint unsigned cases[HARTS][CASES];
+  bit case_state[HARTS];  // start/stop state as the cases see it
+  bit case_first[HARTS];
+  bit case_inside[HARTS][2];
+  logic [2:0] case_groups[HARTS][$];  // flags of groups not yet decided
+  longint unsigned case_decided[HARTS];
+  longint unsigned case_drops[HARTS];
+  longint unsigned case_marks[HARTS];
+
+  function automatic logic [63:0] canonical(logic [63:0] address, int va);
+    if (va >= 64) return address;
+    return 64'($signed(address << (64 - va)) >>> (64 - va));
+  endfunction
+
+  function automatic int action_of(int hart, int lsb);
+    return int'(cmp_ctrl[hart][lsb+:2]);
+  endfunction
+
+  function automatic bit start_armed(int hart);
+    for (int i = 0; i < address_count; i++) begin
+      bit own_action = action_of(hart, CTRL_RANGE_LSB + 2 * (i / 2)) == MODE_SINGLE || i % 2 == 0;
+      if (own_action && action_of(hart, 2 * i) == ACTION_START) return 1'b1;
+    end
+    for (int i = 0; i < context_count; i++) begin
+      if (action_of(hart, CTRL_CONTEXT_LSB + 2 * i) == ACTION_START) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The start/stop state as the enable rises
+  function automatic void case_session(logic [7:0] harts);
+    for (int h = 0; h < hart_count; h++) begin
+      if (!harts[h]) continue;
+      case_state[h] = !cmp_start_armed[h];
+      case_first[h] = 1'b1;
+    end
+  endfunction
+
+  function automatic logic [2:0] case_block(int hart, logic [63:0] start_raw, int size,
+                                            logic [31:0] context_id);
+    int va = int'(hart_cfg[hart][6:0]);
+    logic [63:0] start = canonical(start_raw, va);
+    logic [2:0] flags = '0;
+    int action;
+
+    for (int i = 0; i < address_count; i++) begin
+      logic [63:0] address = canonical(cmp_addr[hart][i], va);
+      action = action_of(hart, 2 * i);
+      if (action == 0 || action_of(hart, CTRL_RANGE_LSB + 2 * (i / 2)) != MODE_SINGLE) continue;
+      if (address - start >= 64'(size)) continue;
+      flags[action-1] = 1'b1;
+      cases[hart][CASE_ADDRESS_START+action-1]++;
+      if (address != start) cases[hart][CASE_MIDDLE]++;
+    end
+
+    for (int pair = 0; pair < pair_count; pair++) begin
+      int mode = action_of(hart, CTRL_RANGE_LSB + 2 * pair);
+      logic [63:0] low = canonical(cmp_addr[hart][2*pair], va);
+      logic [63:0] high = canonical(cmp_addr[hart][2*pair+1], va);
+      bit in_range = start >= low && start < high;
+      if (mode == MODE_SINGLE) continue;
+      action = action_of(hart, 4 * pair);
+      if (in_range && (case_first[hart] || !case_inside[hart][pair]) && action != 0) begin
+        flags[action-1] = 1'b1;
+        cases[hart][CASE_ENTRY]++;
+      end
+      if (in_range && mode == MODE_INCLUDE) cases[hart][CASE_INCLUDE]++;
+      if (in_range && mode == MODE_EXCLUDE) cases[hart][CASE_EXCLUDE]++;
+      if (in_range && mode >= MODE_INCLUDE && high - start < 64'(size))
+        cases[hart][CASE_STRADDLE_END]++;
+      case_inside[hart][pair] = in_range;
+    end
+    case_first[hart] = 1'b0;
+
+    for (int i = 0; i < context_count; i++) begin
+      action = action_of(hart, CTRL_CONTEXT_LSB + 2 * i);
+      if (action == 0 || ((context_id ^ ctx_value[hart][i]) & ctx_mask[hart][i]) != 0) continue;
+      flags[action-1] = 1'b1;
+      cases[hart][CASE_CONTEXT_START+action-1]++;
+    end
+
+    if (flags[FLAG_START] && flags[FLAG_STOP]) cases[hart][CASE_ONE_BLOCK]++;
+    if (flags[FLAG_TRIGGER] && !case_state[hart] && !flags[FLAG_START])
+      cases[hart][CASE_TRIGGER_OFF]++;
+    if (flags[FLAG_START]) case_state[hart] = 1'b1;
+    if (flags[FLAG_STOP]) case_state[hart] = 1'b0;
+    return flags;
+  endfunction
+
+  function automatic void case_present(int hart);
+    logic [2:0] group_flags = '0;
+    int start_lane = -1;
+    int stop_lane = -1;
+    for (int lane = 0; lane < lane_count; lane++) begin
+      int index = 4 * hart + lane;
+      logic [2:0] flags;
+      if (rt_valid[index] !== 1'b1 || rt_kind[4*index+:4] == 4'(KIND_TRAP)) continue;
+      flags = case_block(hart, rt_start[64*index+:64], int'(rt_size[6*index+:6]),
+                         rt_context[32*index+:32]);
+      if (flags[FLAG_START] && start_lane < 0) start_lane = lane;
+      if (flags[FLAG_STOP]) stop_lane = lane;
+      group_flags |= flags;
+    end
+    if (start_lane >= 0 && stop_lane >= 0 && start_lane != stop_lane) cases[hart][CASE_ONE_GROUP]++;
+    case_groups[hart].push_back(group_flags);
+  endfunction
+
+  // Decisions come at most one a cycle, in presentation order.
+  function automatic void case_decide(int hart);
+    logic [2:0] flags;
+    if (present_groups[hart] != case_decided[hart] && case_groups[hart].size() > 0) begin
+      flags = case_groups[hart].pop_front();
+      case_decided[hart]++;
+      if (drops[hart] != case_drops[hart]) begin
+        case_drops[hart] = drops[hart];
+        if (flags[FLAG_STOP]) cases[hart][CASE_STOP_DROPPED]++;
+        if (flags[FLAG_START]) cases[hart][CASE_START_DROPPED]++;
+        if (flags[FLAG_TRIGGER]) cases[hart][CASE_TRIGGER_DROPPED]++;
+      end
+    end
+    if (ovf_marks[hart] != case_marks[hart]) begin
+      case_marks[hart] = ovf_marks[hart];
+      if (!case_state[hart]) cases[hart][CASE_OFF_AT_MARKER]++;
+    end
+  endfunction
+
+  always @(posedge clk_core) begin
+    for (int h = 0; h < hart_count; h++) begin
+      if (!cmp_program || rst_core_n !== 1'b1) begin
+        case_groups[h].delete();
+        case_decided[h] = present_groups[h];
+        case_drops[h]   = drops[h];
+        case_marks[h]   = ovf_marks[h];
+      end else begin
+        if (rt_valid[4*h] === 1'b1) case_present(h);
+        case_decide(h);
+      end
+    end
+  end
+
+  function automatic void report_cases();
+    for (int h = 0; h < hart_count; h++) begin
+      string line = "";
+      for (int c = 0; c < case_count; c++) begin
+        if (cases[h][c] != 0)
+          line = {line, $sformatf(" %s %0d", case_name(case_t'(c)), cases[h][c])};
+      end
+      note($sformatf("hart %0d comparator cases:%s", h, line));
+    end
+  endfunction
+
+  function automatic string case_name(case_t which);
+    string name = which.name();
+    return name.substr(5, name.len() - 1).tolower();
+  endfunction
+
+  // Every hart of the mask, or at least one of them with any_hart set
+  function automatic void require_case(case_t which, logic [7:0] harts = 8'hff,
+                                       bit any_hart = 1'b0);
+    int reached = 0;
+    for (int h = 0; h < hart_count; h++) begin
+      if (!harts[h]) continue;
+      if (cases[h][which] != 0) reached++;
+      else if (!any_hart) fail($sformatf("hart %0d never reached %s", h, case_name(which)));
+    end
+    if (any_hart && reached == 0) fail($sformatf("no hart reached %s", case_name(which)));
+  endfunction
+
   // BRING-UP
   task automatic configure();
     logic [31:0] weights;
@@ -379,6 +764,7 @@ module tb_top;
     ctrl = CTRL_EN | (wrap ? CTRL_WRAP : 32'h0) | (system_memory ? CTRL_SINK_AXI : 32'h0);
     if (system_memory) axi.open_window(SINK_BASE, longint'(sink_size));
     apb.write(REG_HART_EN, {24'h0, harts});
+    case_session(harts);
     apb.write(REG_CTRL, ctrl);
     apb.check(REG_CTRL, ctrl, CTRL_EN | CTRL_WRAP | CTRL_SINK_AXI);
   endtask
@@ -418,7 +804,8 @@ module tb_top;
     wrapped = status[2];
     full = status[1];
     if (high != 0) fail($sformatf("SINK_WPTR_HI 0x%08h", high));
-    if (wptr % SEGMENT_BYTES != 0) fail($sformatf("SINK_WPTR 0x%08h is not a segment offset", wptr));
+    if (wptr % SEGMENT_BYTES != 0)
+      fail($sformatf("SINK_WPTR 0x%08h is not a segment offset", wptr));
     if (status[3]) fail("STATUS.ERR set in an on-chip buffer session");
     if (wptr > BUF_BYTES || (wptr == BUF_BYTES && !full))
       fail($sformatf("SINK_WPTR 0x%08h beyond the buffer", wptr));
@@ -433,8 +820,10 @@ module tb_top;
     fd = $fopen({out_dir, "sink.bin"}, "wb");
     for (int i = 0; i < image_bytes; i++) $fwrite(fd, "%c", image[i]);
     $fclose(fd);
-    note($sformatf("sink: WPTR 0x%05h, %0d bytes read, wrapped %0d, full %0d", wptr, image_bytes,
-                   wrapped, full));
+    note(
+        $sformatf(
+        "sink: WPTR 0x%05h, %0d bytes read, wrapped %0d, full %0d", wptr, image_bytes, wrapped, full
+        ));
     check_sink_structure();
   endtask
 
@@ -460,8 +849,9 @@ module tb_top;
       if (!wrapped && sequence_number != k % 16)
         fail($sformatf("segment %0d has sequence number %0d", k, sequence_number));
       if (previous_sequence >= 0 && sequence_number != (previous_sequence + 1) % 16)
-        fail($sformatf("segment at 0x%05h: sequence %0d after %0d", base, sequence_number,
-                       previous_sequence));
+        fail($sformatf(
+             "segment at 0x%05h: sequence %0d after %0d", base, sequence_number, previous_sequence
+             ));
       previous_sequence = sequence_number;
 
       for (int slot = 0; slot < data_frames; slot++) begin
@@ -472,16 +862,17 @@ module tb_top;
         for (int b = 0; b < frame_bytes; b++) if (image[frame+b] != 8'h00) all_pad = 1'b0;
         if (code[3] && image[frame] == 8'h00) begin
           if (!all_pad || code != 4'b1000)
-            fail($sformatf("frame at 0x%05h: code %b starts with PAD but is no filler", frame,
-                           code));
+            fail($sformatf("frame at 0x%05h: code %b starts with PAD but is no filler", frame, code
+                 ));
           continue;
         end
         if (hart >= HARTS) fail($sformatf("frame at 0x%05h: hart %0d", frame, hart));
         frames[hart]++;
         if (code[3]) begin
           if (image[frame][3:0] != 4'h5 || image[frame][7:4] == 4'd0 || image[frame][7:4] > 4'd5)
-            fail($sformatf("entry frame at 0x%05h of hart %0d starts with 0x%02h", frame, hart,
-                           image[frame]));
+            fail($sformatf(
+                 "entry frame at 0x%05h of hart %0d starts with 0x%02h", frame, hart, image[frame]
+                 ));
           entries[hart]++;
           since_entry[hart] = 0;
         end else if (since_entry[hart] >= 0) begin
@@ -492,13 +883,22 @@ module tb_top;
     end
 
     for (int h = 0; h < HARTS; h++) begin
-      note($sformatf("sink: hart %0d has %0d frames, %0d entry points, longest run %0d", h,
-                     frames[h], entries[h], longest_gap[h]));
+      note($sformatf(
+           "sink: hart %0d has %0d frames, %0d entry points, longest run %0d",
+           h,
+           frames[h],
+           entries[h],
+           longest_gap[h]
+           ));
       if (entry_gap_limit > 0 && frames[h] > 0) begin
         if (entries[h] == 0) fail($sformatf("hart %0d: no entry point in the sink", h));
         if (longest_gap[h] > entry_gap_limit)
-          fail($sformatf("hart %0d: %0d frames without an entry point, limit %0d", h,
-                         longest_gap[h], entry_gap_limit));
+          fail($sformatf(
+               "hart %0d: %0d frames without an entry point, limit %0d",
+               h,
+               longest_gap[h],
+               entry_gap_limit
+               ));
       end
     end
   endfunction
@@ -543,29 +943,53 @@ module tb_top;
     sink_error = status[3];
     wrapped = status[2];
     full = status[1];
-    note($sformatf("AXI sink: WPTR 0x%05h IPTR 0x%05h ERR %0d ERR_ADDR 0x%h WRAPPED %0d FULL %0d",
-                   axi_wptr, axi_iptr, sink_error, error_address, wrapped, full));
-    note($sformatf("AXI sink: %0d bursts, %0d responses, %0d OKAY before an error, %0d errors, %0d outstanding at most",
-                   axi.aw_count, axi.responses, axi.ok_prefix, axi.errors_sent,
-                   axi.outstanding_high));
+    note($sformatf(
+         "AXI sink: WPTR 0x%05h IPTR 0x%05h ERR %0d ERR_ADDR 0x%h WRAPPED %0d FULL %0d",
+         axi_wptr,
+         axi_iptr,
+         sink_error,
+         error_address,
+         wrapped,
+         full
+         ));
+    note($sformatf(
+         "AXI sink: %0d bursts, %0d responses, %0d OKAY before an error, %0d errors, %0d outstanding at most",
+         axi.aw_count,
+         axi.responses,
+         axi.ok_prefix,
+         axi.errors_sent,
+         axi.outstanding_high
+         ));
 
     if (longint'(axi_wptr) != expected_wptr)
-      fail($sformatf("SINK_WPTR 0x%05h, expected 0x%05h after %0d OKAY responses", axi_wptr,
-                     expected_wptr, axi.ok_prefix));
+      fail($sformatf(
+           "SINK_WPTR 0x%05h, expected 0x%05h after %0d OKAY responses",
+           axi_wptr,
+           expected_wptr,
+           axi.ok_prefix
+           ));
     if (longint'(axi_iptr) != expected_iptr)
-      fail($sformatf("SINK_IPTR 0x%05h, expected 0x%05h after %0d bursts", axi_iptr,
-                     expected_iptr, axi.aw_count));
+      fail($sformatf(
+           "SINK_IPTR 0x%05h, expected 0x%05h after %0d bursts",
+           axi_iptr,
+           expected_iptr,
+           axi.aw_count
+           ));
     if (sink_error != axi.error_seen)
       fail($sformatf("STATUS.ERR %0d after %0d error responses", sink_error, axi.errors_sent));
     if (axi.error_seen && error_address != axi.first_error_address)
-      fail($sformatf("ERR_ADDR 0x%h, first failing burst at 0x%h", error_address,
-                     axi.first_error_address));
+      fail($sformatf(
+           "ERR_ADDR 0x%h, first failing burst at 0x%h", error_address, axi.first_error_address));
     if (wrapped != expected_wrapped)
-      fail($sformatf("STATUS.WRAPPED %0d after %0d OKAY bursts in a window of 0x%h", wrapped,
-                     axi.ok_prefix, sink_size));
+      fail($sformatf(
+           "STATUS.WRAPPED %0d after %0d OKAY bursts in a window of 0x%h",
+           wrapped,
+           axi.ok_prefix,
+           sink_size
+           ));
     if (full != expected_full)
-      fail($sformatf("STATUS.FULL %0d after %0d bursts in a window of 0x%h", full, axi.aw_count,
-                     sink_size));
+      fail($sformatf(
+           "STATUS.FULL %0d after %0d bursts in a window of 0x%h", full, axi.aw_count, sink_size));
     axi.check_quiet();
   endtask
 
@@ -582,8 +1006,8 @@ module tb_top;
       for (int b = 0; b < frame_bytes; b++) image[i+b] = beat[8*b+:8];
     end
     if (unwritten != 0)
-      fail($sformatf("%s: %0d beats from offset 0x%05h were never written", name, unwritten,
-                     offset));
+      fail($sformatf("%s: %0d beats from offset 0x%05h were never written", name, unwritten, offset
+           ));
     fd = $fopen({out_dir, name}, "wb");
     for (int i = 0; i < image_bytes; i++) $fwrite(fd, "%c", image[i]);
     $fclose(fd);
@@ -615,12 +1039,16 @@ module tb_top;
     check_all_decided(HARTS);
     for (int h = 0; h < HARTS; h++) begin
       int coverage = COVER_NONE;
+      string triggers = write_triggers(h);
       cores[h].close_log();
-      if (!cut && !full) coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
+      // A filtered trace need not reach the last retired PC.
+      if (!cut && !full && !cmp_program)
+        coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
       if (decode && commits_path[h] != "" && admits[h] != 0)
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
-                        cores[h].session_skip, coverage, !skip_compare);
-      else add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, !skip_compare);
+                        cores[h].session_skip, coverage, !skip_compare, triggers);
+      else
+        add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, !skip_compare, triggers);
     end
   endfunction
 
@@ -853,7 +1281,7 @@ module tb_top;
     // REFUSED ALWAYS
     apb.read_refused(17'h01000);
     apb.read_refused(17'h0fffc);
-    apb.read_refused(17'h00048);
+    apb.read_refused(17'h0004c);
     apb.read_refused(17'h00160);
     apb.write_refused(17'h01000, 32'h1);
     apb.write_refused(REG_ID, 32'h0);
@@ -1040,8 +1468,10 @@ module tb_top;
     stall_limit_check = 1'b1;
     test_backpressure(100000, 6, 8000);
     for (int h = 0; h < HARTS; h++)
-      note($sformatf("hart %0d: stall reached its limit %0d times, %0d drops", h,
-                     stall_limit_hits[h], drops[h]));
+      note(
+          $sformatf(
+          "hart %0d: stall reached its limit %0d times, %0d drops", h, stall_limit_hits[h], drops[h]
+          ));
     begin
       longint unsigned hits = 0;
       for (int h = 0; h < HARTS; h++) hits += stall_limit_hits[h];
@@ -1061,6 +1491,263 @@ module tb_top;
     if (!wrapped && int'(wptr) != image_bytes) fail("WPTR does not match the image");
   endtask
 
+  // STOPPED CORE CLOCK
+  // The clock stops low at a random phase, after every presented group has
+  // been decided, so the harts hold open maps and trace but nothing is lost.
+  localparam int FLUSH_WAIT_CYCLES = 3000;
+
+  task automatic stop_core_clock();
+    #(1 + $urandom % 1666);
+    core_clock_stopped = 1'b1;
+    #(2 * core_half_ps);
+    if (clk_core !== 1'b0) fail("clk_core did not stop low");
+    note($sformatf("clk_core stopped after %0d cycles", core_cycle));
+  endtask
+
+  task automatic start_core_clock();
+    core_clock_stopped = 1'b0;
+    @(posedge clk_core);
+    note("clk_core running again");
+  endtask
+
+  // FLUSH must stay set and IDLE clear while the clock is stopped. The write
+  // also ends the session, so an enable and a configuration write are refused.
+  task automatic check_flush_waits();
+    logic [31:0] status;
+    longint unsigned start = fabric_cycle;
+    longint unsigned stopped_at = core_cycle;
+    apb.write(REG_CTRL, CTRL_FLUSH);
+    apb.check(REG_CTRL, CTRL_FLUSH, CTRL_FLUSH | CTRL_EN);
+    apb.write_refused(REG_CTRL, CTRL_EN | CTRL_WRAP);
+    apb.write_refused(REG_HART_CFG, hart_cfg[0] ^ 32'h0000_0080);
+    while (fabric_cycle - start < 64'(FLUSH_WAIT_CYCLES)) begin
+      apb.read(REG_STATUS, status);
+      if (status[0]) fail("IDLE set while clk_core is stopped with trace open");
+      apb.check(REG_CTRL, CTRL_FLUSH, CTRL_FLUSH | CTRL_EN);
+      fabric_cycles(40);
+    end
+    if (core_cycle != stopped_at) fail("clk_core ran while it was stopped");
+    note($sformatf(
+         "FLUSH still waiting %0d fabric cycles after it was written", fabric_cycle - start));
+  endtask
+
+  task automatic test_flush_core_stopped(bit reset_inside);
+    bit idle;
+    logic [31:0] after_flush;
+    longint unsigned start;
+
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+    core_cycles(rng.between(600, 1500));
+    hold_cores(1'b1);
+    core_cycles(20);
+    stop_core_clock();
+    check_flush_waits();
+
+    if (!reset_inside) begin
+      start = fabric_cycle;
+      start_core_clock();
+      apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+      apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
+      note($sformatf("flush done %0d fabric cycles after clk_core started", fabric_cycle - start));
+      read_sink();
+      add_model_checks(1'b1);
+      return;
+    end
+
+    // A hart whose core domain is in reset counts as drained, so the flush
+    // ends without clk_core. Whatever the FIFOs had not delivered is lost.
+    #(1 + $urandom % 2500);
+    rst_core_n = 1'b0;
+    core_in_reset = 1'b1;
+    start = fabric_cycle;
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
+    if (clk_core !== 1'b0 || !core_clock_stopped) fail("clk_core ran during the flush");
+    note($sformatf(
+         "flush done %0d fabric cycles after the core reset, clk_core stopped", fabric_cycle - start
+         ));
+    apb.read(REG_SINK_WPTR_LO, after_flush);
+
+    // The domain leaves reset with no hart enabled and adds nothing.
+    start_core_clock();
+    core_cycles(rng.between(3, 20));
+    #(1 + $urandom % 1666);
+    rst_core_n = 1'b1;
+    core_in_reset = 1'b0;
+    core_cycles(100);
+    apb.check(REG_STATUS, STATUS_IDLE, STATUS_IDLE);
+    apb.check(REG_SINK_WPTR_LO, after_flush);
+    read_sink();
+    add_model_checks(1'b1, 1'b1);
+  endtask
+
+  // WINDOW READ AGAINST A FUNNEL WRITE
+  // One word of every frame of a segment is read well before the funnel
+  // reaches it, then read back to back while the funnel writes the segment,
+  // and once more after the segment is complete. Every read must return the
+  // old or the new word and finish within WINDOW_READ_WAITS wait states. The
+  // old word is the first read, two segments or more ahead of SINK_WPTR, and
+  // the new word comes from the sink image that the model checks. The buffer
+  // never wraps, so each word is written once.
+  localparam int WINDOW_READ_WAITS = 5;  // the port within 4 cycles, then the macro read
+  localparam int TRACK_WORDS = 31 + 1;  // one a frame, index frame included
+  localparam int WPTR_EVERY = 16;
+
+  typedef struct {
+    int offset;
+    logic [31:0] old_word;
+    logic [31:0] values[$];
+    bit settled_valid;
+    logic [31:0] settled;
+  } tracked_word_t;
+
+  tracked_word_t tracked[$];
+  int window_wait_high;
+
+  task automatic window_read(input int offset, output logic [31:0] word);
+    longint unsigned waits = apb.wait_cycles;
+    apb.read(BUFFER_WINDOW + 17'(offset), word);
+    waits = apb.wait_cycles - waits;
+    if (int'(waits) > window_wait_high) window_wait_high = int'(waits);
+    if (waits > 64'(WINDOW_READ_WAITS))
+      fail($sformatf(
+           "window read 0x%05h took %0d wait states, limit %0d", offset, waits, WINDOW_READ_WAITS));
+  endtask
+
+  task automatic track_segment(int base, output bit tracked_one);
+    tracked_word_t words[TRACK_WORDS];
+    logic [31:0] now;
+    logic [31:0] word;
+    int current = 0;
+    int reads = 0;
+    bit complete = 1'b0;
+    tracked_one = 1'b0;
+
+    // OLD WORDS
+    for (int k = 0; k < TRACK_WORDS; k++) begin
+      words[k].offset = base + 16 * k + 4 * int'(rng.below(4));
+      window_read(words[k].offset, words[k].old_word);
+    end
+    apb.read(REG_SINK_WPTR_LO, now);
+    if (int'(now) > base - 2 * SEGMENT_BYTES) return;
+
+    // RACE
+    while (!complete && current < TRACK_WORDS) begin
+      window_read(words[current].offset, word);
+      words[current].values.push_back(word);
+      if (word != words[current].old_word) current++;
+      reads++;
+      if (reads % WPTR_EVERY == 0) begin
+        apb.read(REG_SINK_WPTR_LO, now);
+        complete = int'(now) > base;
+        if (cores_finished()) break;
+      end
+    end
+    while (!complete && !cores_finished()) begin
+      apb.read(REG_SINK_WPTR_LO, now);
+      complete = int'(now) > base;
+    end
+
+    // SETTLED
+    if (complete)
+      for (int k = 0; k < TRACK_WORDS; k++) begin
+        window_read(words[k].offset, words[k].settled);
+        words[k].settled_valid = 1'b1;
+      end
+    for (int k = 0; k < TRACK_WORDS; k++) tracked.push_back(words[k]);
+    tracked_one = 1'b1;
+  endtask
+
+  function automatic void check_tracked_words();
+    int switched = 0;
+    int reads = 0;
+    foreach (tracked[i]) begin
+      logic [31:0] new_word;
+      bit seen_new = 1'b0;
+      int offset = tracked[i].offset;
+      // A segment past the end of the session was never written.
+      if (offset + word_bytes > image_bytes) new_word = tracked[i].old_word;
+      else for (int b = 0; b < word_bytes; b++) new_word[8*b+:8] = image[offset+b];
+      foreach (tracked[i].values[r]) begin
+        logic [31:0] value = tracked[i].values[r];
+        reads++;
+        if (value == new_word) begin
+          if (!seen_new && new_word != tracked[i].old_word) switched++;
+          seen_new = 1'b1;
+        end else if (value != tracked[i].old_word) begin
+          fail($sformatf(
+               "window 0x%05h read 0x%08h, old word 0x%08h, new word 0x%08h",
+               offset,
+               value,
+               tracked[i].old_word,
+               new_word
+               ));
+        end else if (seen_new) begin
+          fail($sformatf(
+               "window 0x%05h returned the old word 0x%08h after the new 0x%08h",
+               offset,
+               value,
+               new_word
+               ));
+        end
+      end
+      if (tracked[i].settled_valid && tracked[i].settled != new_word)
+        fail($sformatf(
+             "window 0x%05h read 0x%08h after its segment, the sink holds 0x%08h",
+             offset,
+             tracked[i].settled,
+             new_word
+             ));
+    end
+    note($sformatf(
+         "window: %0d words tracked, %0d reads while the funnel wrote, %0d seen to change",
+         tracked.size(),
+         reads,
+         switched
+         ));
+    note($sformatf(
+         "window: %0d reads next to a funnel write of the word, %0d wait states at most",
+         buffer_meetings,
+         window_wait_high
+         ));
+    if (switched == 0) fail("no tracked word was seen to change");
+    if (buffer_meetings == 0) fail("no window read met a funnel write of its word");
+  endfunction
+
+  task automatic test_window_read_write();
+    logic [31:0] now;
+    bit tracked_one;
+    int segments = 0;
+
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(45, 60);
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+    while (!cores_finished()) begin
+      int base;
+      apb.read(REG_SINK_WPTR_LO, now);
+      base = int'(now) + 3 * SEGMENT_BYTES;
+      if (base + SEGMENT_BYTES > BUF_BYTES) break;
+      track_segment(base, tracked_one);
+      if (tracked_one) segments++;
+    end
+    note($sformatf("window: %0d segments tracked", segments));
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_sink();
+    if (wrapped) fail("the buffer wrapped, so a tracked word may have been written twice");
+    check_tracked_words();
+    add_model_checks(1'b1);
+  endtask
+
   // SYSTEM MEMORY TESTS
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -1074,8 +1761,13 @@ module tb_top;
     axi.w_ready_percent = 80;
     axi.min_latency = 1;
     axi.max_latency = 200;
-    note($sformatf("AXI: AWREADY %0d%%, WREADY %0d%%, responses after %0d to %0d cycles",
-                   axi.aw_ready_percent, axi.w_ready_percent, axi.min_latency, axi.max_latency));
+    note($sformatf(
+         "AXI: AWREADY %0d%%, WREADY %0d%%, responses after %0d to %0d cycles",
+         axi.aw_ready_percent,
+         axi.w_ready_percent,
+         axi.min_latency,
+         axi.max_latency
+         ));
   endfunction
 
   task automatic start_axi_programs(logic [31:0] size, bit wrap = 1'b1);
@@ -1116,8 +1808,12 @@ module tb_top;
     if (!full) fail("FULL not set after the flush");
     if (wrapped || sink_error) fail("WRAPPED or ERR set in a stop-on-full session");
     if (axi_wptr != sink_size || axi_iptr != sink_size)
-      fail($sformatf("WPTR 0x%05h and IPTR 0x%05h after filling, expected SINK_SIZE 0x%05h",
-                     axi_wptr, axi_iptr, sink_size));
+      fail($sformatf(
+           "WPTR 0x%05h and IPTR 0x%05h after filling, expected SINK_SIZE 0x%05h",
+           axi_wptr,
+           axi_iptr,
+           sink_size
+           ));
     add_model_checks(1'b1);
   endtask
 
@@ -1189,11 +1885,16 @@ module tb_top;
     read_axi_registers();
     if (!sink_error) fail("STATUS.ERR clear after an error response");
     if (axi.ok_prefix != failing)
-      fail($sformatf("%0d OKAY responses before the error, expected %0d", axi.ok_prefix,
-                     failing));
+      fail($sformatf("%0d OKAY responses before the error, expected %0d", axi.ok_prefix, failing));
     if (error_address != SINK_BASE + axi.offset_of(failing))
-      fail($sformatf("ERR_ADDR 0x%h, burst %0d is at 0x%h", error_address, failing,
-                     SINK_BASE + axi.offset_of(failing)));
+      fail($sformatf(
+           "ERR_ADDR 0x%h, burst %0d is at 0x%h",
+           error_address,
+           failing,
+           SINK_BASE + axi.offset_of(
+               failing
+           )
+           ));
     if (axi.aw_count < first_held + 16) fail("fewer bursts than were outstanding");
 
     wrapped = 1'b0;
@@ -1236,11 +1937,11 @@ module tb_top;
     read_axi_registers();
     if (!sink_error) fail("STATUS.ERR clear after an error response");
     if (longint'(axi.ok_prefix) != axi.error_burst)
-      fail($sformatf("%0d OKAY responses before the error, expected %0d", axi.ok_prefix,
-                     axi.error_burst));
+      fail($sformatf(
+           "%0d OKAY responses before the error, expected %0d", axi.ok_prefix, axi.error_burst));
 
     first = floor_segment(longint'(axi_iptr) + longint'(SEGMENT_BYTES) - 1) % size;
-    last = floor_segment(longint'(axi_wptr));
+    last  = floor_segment(longint'(axi_wptr));
     note($sformatf("decoding window offsets 0x%05h up to 0x%05h", first, last));
     load_axi_image(first, (last + size - first) % size, "sink.bin");
     wrapped = 1'b1;
@@ -1257,8 +1958,16 @@ module tb_top;
     fd = $fopen({out_dir, "from_wptr.txt"}, "w");
     for (int h = 0; h < HARTS; h++)
       if (admits[h] != 0)
-        $fwrite(fd, "model/sbt_model.py decode --elf %s --trace %sbuffer.bin --check %shart%0d.window --hart %0d --wptr %0d --full\n",
-                elf_path[h], out_dir, out_dir, h, h, last);
+        $fwrite(
+            fd,
+            "model/sbt_model.py decode --elf %s --trace %sbuffer.bin --check %shart%0d.window --hart %0d --wptr %0d --full\n",
+            elf_path[h],
+            out_dir,
+            out_dir,
+            h,
+            h,
+            last
+        );
     $fclose(fd);
     add_check("from_wptr", {"dv/tb/common/expect_mismatch.py ", out_dir, "from_wptr.txt"});
   endtask
@@ -1298,10 +2007,10 @@ module tb_top;
     start_session(1'b1, 8'hff, 1'b1);
 
     @(negedge clk_core);
-    start_cycle = core_cycle;
+    start_cycle  = core_cycle;
     start_fabric = axi.cycle;
-    start_beats = axi.w_transfers;
-    start_valid = axi.w_valid_cycles;
+    start_beats  = axi.w_transfers;
+    start_valid  = axi.w_valid_cycles;
     hold_cores(1'b0);
     wait_cores_finished(cycles + 100000);
 
@@ -1310,10 +2019,17 @@ module tb_top;
     utilization = real'(axi.w_transfers - start_beats) / fabric_cycles_run;
     valid_share = real'(axi.w_valid_cycles - start_valid) / fabric_cycles_run;
     gigabytes = real'(axi.w_transfers - start_beats) * 16.0 / core_ns;
-    note($sformatf("bandwidth: %0d core cycles driven, %0.0f fabric cycles", core_cycle - start_cycle,
-                   fabric_cycles_run));
-    note($sformatf("bandwidth: W beats in %0.3f of fabric cycles, WVALID in %0.3f, %0.3f GB/s written",
-                   utilization, valid_share, gigabytes));
+    note($sformatf(
+         "bandwidth: %0d core cycles driven, %0.0f fabric cycles",
+         core_cycle - start_cycle,
+         fabric_cycles_run
+         ));
+    note($sformatf(
+         "bandwidth: W beats in %0.3f of fabric cycles, WVALID in %0.3f, %0.3f GB/s written",
+         utilization,
+         valid_share,
+         gigabytes
+         ));
     note($sformatf("bandwidth: %0d outstanding at most", axi.outstanding_high));
 
     hold_cores(1'b1);
@@ -1323,8 +2039,13 @@ module tb_top;
     for (int h = 0; h < HARTS; h++) begin
       apb.read(REG_OVF_COUNT + 17'(4 * h), count);
       if (count != 0 || drops[h] != 0 || ovf_marks[h] != 0)
-        fail($sformatf("hart %0d: OVF_COUNT %0d, %0d groups dropped, %0d overflow markers", h,
-                       count, drops[h], ovf_marks[h]));
+        fail($sformatf(
+             "hart %0d: OVF_COUNT %0d, %0d groups dropped, %0d overflow markers",
+             h,
+             count,
+             drops[h],
+             ovf_marks[h]
+             ));
     end
     add_model_checks(1'b0);
 
@@ -1334,13 +2055,229 @@ module tb_top;
       string stream_file = $sformatf("%shart%0d.pkt", out_dir, h);
       add_check($sformatf("encode%0d", h), $sformatf(
                 "model/sbt_model.py encode --records %s --decisions %s --cfg %s -o %s",
-                records_file, decisions_file, cfg_json[h], stream_file));
+                records_file,
+                decisions_file,
+                cfg_json[h],
+                stream_file
+                ));
       records = {records, " ", records_file};
       streams = {streams, " ", stream_file};
     end
     add_check("rate", $sformatf(
               "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 0.95 --records%s --streams%s",
-              1.0e6 / (2.0 * real'(core_half_ps)), records, streams));
+              1.0e6 / (2.0 * real'(core_half_ps)),
+              records,
+              streams
+              ));
+  endtask
+
+  // COMPARATOR TESTS
+  // Every comparator test runs this one task, which keeps each helper
+  // inlined once. Fewer groups a cycle keep the filtered streams, which pay
+  // a SYNC and a STOP at every turn of the trace, mostly within the funnel's
+  // rate.
+  localparam logic [7:0] EARLY_HARTS = 8'h0f;  // enabled first in cmp_while_enabled
+  localparam int DROP_ON = 1;  // context phase that the start matches
+  localparam int DROP_OFF = 2;  // and the stop
+  localparam int DROP_SLOW_HALF_PS = 100000;
+  localparam int DROP_WAIT = 30000;
+  localparam int DROP_LONG_RUN = 1500;
+  localparam int DROP_SHORT_RUN = 40;
+  localparam int DROP_HOLD_SLOW = 400;
+  localparam int DROP_EPISODES = 3;
+
+  task automatic test_comparators();
+    bit while_enabled = (test == "cmp_while_enabled");
+    logic [7:0] first_harts = while_enabled ? EARLY_HARTS : 8'hff;
+    int low_bubble = (test == "cmp_drop") ? 5 : 50;
+    for (int h = 0; h < hart_count; h++)
+      cores[h].bubble_percent = rng.between(low_bubble, low_bubble + 20);
+    load_programs(max_records);
+    apply_context_phases();
+    if (test == "cmp_adjacent") apply_adjacent_pattern();
+    if (test == "cmp_drop")
+      for (int h = 0; h < hart_count; h++)
+        set_contexts(h, 0, cores[h].records.size(), CONTEXT_IDS[DROP_ON]);
+    hold_cores(1'b1);
+    configure();
+    for (int h = 0; h < hart_count; h++) if (first_harts[h]) write_comparators(h);
+    for (int h = 0; h < hart_count; h++) if (first_harts[h]) check_comparators(h);
+    start_session(1'b1, first_harts);
+    hold_cores(1'b0);
+
+    case (test)
+      "cmp_trigger_status": trigger_status_rounds();
+      "cmp_drop": drop_episodes();
+      "cmp_while_enabled": writes_while_enabled();
+      default: ;
+    endcase
+
+    wait_cores_finished(400000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    if (while_enabled) write_while_flushing();
+    flush_session();
+    read_sink();
+    finish_trig_status();
+    report_cases();
+    add_model_checks(1'b1);
+    if (while_enabled) writes_after_session();
+    require_test_cases();
+  endtask
+
+  function automatic void require_test_cases();
+    for (int c = 0; c < case_count; c++) begin
+      case_t which = case_t'(c);
+      logic [7:0] harts = 8'hff;
+      bit any_hart = 1'b0;
+      bit wanted = 1'b0;
+      case (test)
+        "cmp_address_actions":
+        wanted = which inside {CASE_ADDRESS_START, CASE_ADDRESS_STOP, CASE_ADDRESS_TRIGGER, CASE_MIDDLE};
+        "cmp_context_actions":
+        wanted = which inside {CASE_CONTEXT_START, CASE_CONTEXT_STOP, CASE_ONE_BLOCK, CASE_ENTRY};
+        "cmp_trigger_status":
+        wanted = which inside {CASE_CONTEXT_TRIGGER, CASE_ADDRESS_TRIGGER, CASE_TRIGGER_OFF};
+        "cmp_ranges": wanted = which inside {CASE_INCLUDE, CASE_EXCLUDE, CASE_STRADDLE_END};
+        "cmp_adjacent": wanted = which inside {CASE_ONE_BLOCK, CASE_ONE_GROUP};
+        "cmp_drop": begin
+          wanted = which inside {CASE_STOP_DROPPED, CASE_START_DROPPED, CASE_TRIGGER_DROPPED,
+                                 CASE_OFF_AT_MARKER};
+          any_hart = 1'b1;
+        end
+        "cmp_sv39_upper": begin
+          wanted = which inside {CASE_ENTRY, CASE_ADDRESS_START, CASE_ADDRESS_STOP, CASE_MIDDLE};
+          harts  = (which == CASE_ENTRY) ? 8'h0f : 8'hf0;
+        end
+        "cmp_while_enabled": wanted = which == CASE_ADDRESS_TRIGGER;
+        default: ;
+      endcase
+      if (wanted) require_case(which, harts, any_hart);
+    end
+  endfunction
+
+  // TRIG_STATUS read, written with 0 and partly cleared at random points,
+  // while pulses come and go.
+  task automatic trigger_status_rounds();
+    int step = 0;
+    while (!cores_finished()) begin
+      string when = "in the run";
+      case (step % 3)
+        0: core_cycles(rng.between(200, 900));
+        1: begin
+          apb.write(REG_TRIG_STATUS, 32'h0);
+          when = "after writing 0 in the run";
+        end
+        default: begin
+          clear_trig_status(8'(rng.next()));
+          when = "after a clear in the run";
+        end
+      endcase
+      check_trig_status(when);
+      step++;
+    end
+  endtask
+
+  // Every PATTERN_EVERY records: a stop and a start on the next record, a
+  // block that matches both, and a stop and a start two records apart.
+  localparam int PATTERN_EVERY = 160;
+
+  task automatic apply_adjacent_pattern();
+    for (int h = 0; h < hart_count; h++) begin
+      for (int i = 0; i < cores[h].records.size(); i++) begin
+        int phase;
+        case (i % PATTERN_EVERY)
+          0, 100: phase = 2;
+          1, 102: phase = 1;
+          80: phase = 3;
+          default: phase = 0;
+        endcase
+        cores[h].records[i].context_id = CONTEXT_IDS[phase];
+      end
+    end
+  endtask
+
+  // DROPS
+  // The records carry the context ID that starts the trace. While a hart
+  // drops, its next records get the ID that stops it. A long run outlasts
+  // the drop, so the overflow marker finds the trace stopped. A short run
+  // ends inside the drop, so a start is dropped as well.
+
+  task automatic drop_episodes();
+    core_cycles(rng.between(200, 600));
+    for (int episode = 0; episode < DROP_EPISODES; episode++) begin
+      bit short_run = (episode == 1);
+      bit relabelled[HARTS] = '{default: 1'b0};
+      int waited = 0;
+      fabric_speed(DROP_SLOW_HALF_PS);
+      while (waited < DROP_WAIT) begin
+        bit all_done = 1'b1;
+        for (int h = 0; h < hart_count; h++) begin
+          if (!relabelled[h] && in_drop[h]) begin
+            set_contexts(h, 0, short_run ? DROP_SHORT_RUN : DROP_LONG_RUN, CONTEXT_IDS[DROP_OFF]);
+            relabelled[h] = 1'b1;
+          end
+          all_done &= relabelled[h] || cores[h].finished();
+        end
+        if (all_done) break;
+        @(posedge clk_core);
+        waited++;
+      end
+      for (int h = 0; h < hart_count; h++) begin
+        if (!relabelled[h]) note($sformatf("episode %0d: hart %0d did not drop", episode, h));
+      end
+      if (short_run) core_cycles(DROP_HOLD_SLOW);
+      fabric_speed(1250);
+      core_cycles(rng.between(2000, 3000));
+    end
+  endtask
+
+  // WRITES WHILE ENABLED
+  // The first harts trace while the comparators of the others, which are not
+  // enabled yet, are written. Every write to an enabled hart's comparators is
+  // refused, and the model checks that each stream follows the first values.
+  task automatic writes_while_enabled();
+    for (int h = 0; h < hart_count; h++)
+      if (!EARLY_HARTS[h])
+        for (int offset = 0; offset <= cmp_last; offset += 4)
+          apb.check(cmp_register(h, offset), 32'h0);
+    core_cycles(rng.between(200, 600));
+    comparator_writes_refused(EARLY_HARTS);
+    for (int h = 0; h < hart_count; h++)
+      for (int offset = CMP_FIRST_RESERVED; offset < cmp_end; offset += 4) begin
+        apb.write_refused(cmp_register(h, offset), 32'h1);
+        apb.read_refused(cmp_register(h, offset));
+      end
+
+    for (int h = 0; h < hart_count; h++) if (!EARLY_HARTS[h]) write_comparators(h);
+    for (int h = 0; h < hart_count; h++) if (!EARLY_HARTS[h]) check_comparators(h);
+    apb.write(REG_HART_EN, 32'hff);
+    case_session(~EARLY_HARTS);
+    core_cycles(rng.between(100, 400));
+    comparator_writes_refused(~EARLY_HARTS);
+  endtask
+
+  task automatic write_while_flushing();
+    logic [31:0] status;
+    apb.write(REG_CTRL, CTRL_FLUSH);
+    apb.read(REG_STATUS, status);
+    if (status[0] == 1'b0) apb.write_refused(cmp_register(0, CMP_CTRL), 32'h0);
+    else note("flush finished within one transfer, a write while flushing not exercised");
+  endtask
+
+  // Out-of-range control words are refused after the session, and others
+  // are taken.
+  task automatic writes_after_session();
+    logic [31:0] range_word = 32'(1 << CTRL_RANGE_LSB) | 32'(ACTION_TRIGGER);
+    check_comparators(0);
+    apb.write_refused(cmp_register(0, CMP_CTRL), 32'(1 << CTRL_RANGE_LSB) | 32'(ACTION_STOP << 2));
+    apb.write_refused(cmp_register(0, CMP_CTRL),
+                      32'(MODE_EXCLUDE << (CTRL_RANGE_LSB + 2)) | 32'(ACTION_TRIGGER << 6));
+    check_comparators(0);
+    apb.write(cmp_register(0, CMP_CTRL), range_word);
+    apb.check(cmp_register(0, CMP_CTRL), range_word);
+    apb.write(cmp_register(0, CMP_ADDR_LO + 4), 32'hdead_beef);
+    apb.check(cmp_register(0, CMP_ADDR_LO + 4), 32'hdead_beef);
   endtask
 
   // MAIN
@@ -1352,6 +2289,8 @@ module tb_top;
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("ovf_space=%d", ovf_space));
     void'($value$plusargs("max_records=%d", max_records));
+    void'($value$plusargs("context_phase=%d", context_phase));
+    cmp_program = $test$plusargs("cmp_program");
     for (int h = 0; h < HARTS; h++) begin
       hart_cfg[h] = HART_CFG_RESET;
       void'($value$plusargs($sformatf("cfg_hart%0d=%%h", h), hart_cfg[h]));
@@ -1360,6 +2299,15 @@ module tb_top;
       void'($value$plusargs($sformatf("commits%0d=%%s", h), commits_path[h]));
       void'($value$plusargs($sformatf("cfg_json%0d=%%s", h), cfg_json[h]));
       if (cfg_json[h] == "") fail($sformatf("no +cfg_json%0d for the model check", h));
+      for (int i = 0; i < ADDRESS_COMPARATORS; i++) begin
+        void'($value$plusargs($sformatf("cmp_addr%0d_%0d=%%h", h, i), cmp_addr[h][i]));
+      end
+      for (int i = 0; i < CONTEXT_COMPARATORS; i++) begin
+        void'($value$plusargs($sformatf("ctx_value%0d_%0d=%%h", h, i), ctx_value[h][i]));
+        void'($value$plusargs($sformatf("ctx_mask%0d_%0d=%%h", h, i), ctx_mask[h][i]));
+      end
+      void'($value$plusargs($sformatf("cmp_ctrl%0d=%%h", h), cmp_ctrl[h]));
+      cmp_start_armed[h] = start_armed(h);
     end
     test_name = test;
     rng = new(64'(seed));
@@ -1370,10 +2318,10 @@ module tb_top;
       max_records = 4000;
 
     // Both resets fall at 1 ps, so that the asynchronous resets see an edge.
-    rst_core_n = 1'b1;
+    rst_core_n   = 1'b1;
     rst_fabric_n = 1'b1;
     #1;
-    rst_core_n = 1'b0;
+    rst_core_n   = 1'b0;
     rst_fabric_n = 1'b0;
     for (int h = 0; h < HARTS; h++) begin
       synth[h] = new(rng, 64'h0000_0000_8000_0000 + 64'(h) * 64'h0010_0000, 0, 32'(16 * h + 1));
@@ -1410,12 +2358,18 @@ module tb_top;
         if (!wrapped) fail("buffer did not wrap");
       end
       "flush_sequence": test_flush_sequence();
+      "flush_core_stopped": test_flush_core_stopped(1'b0);
+      "flush_core_stopped_reset": test_flush_core_stopped(1'b1);
+      "window_read_write": test_window_read_write();
       "axi_sink": test_axi_sink();
       "axi_stop_on_full": test_axi_stop_on_full();
       "axi_wrap_decode": test_axi_wrap_decode();
       "axi_error_disable": test_axi_error_disable();
       "axi_wrap_error": test_axi_wrap_error();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "cmp_address_actions", "cmp_context_actions", "cmp_trigger_status", "cmp_ranges",
+          "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
+      test_comparators();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
