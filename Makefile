@@ -45,12 +45,12 @@ $(eval $(call fragment,formal/formal.mk,formal-fifo))
 FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   $(shell sed -n 's/^\(formal-[A-Za-z0-9_-]*\)[ \t]*:.*/\1/p' formal/formal.mk 2>/dev/null))
 
-.PHONY: help ci lint test elab formal mutants mutants-ci coverage format format-check \
+.PHONY: help ci lint test elab formal mutants mutants-ci coverage cells format format-check FORCE \
   synth pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
 	@echo "make ci          lint, test, elab and the mutants of MUTANT_UNITS"
-	@echo "make lint        Verilator -Wall and slang on every shipped build"
+	@echo "make lint        Verilator -Wall and slang on every shipped build, Verible format check"
 	@echo "make test        model, unit and top-level tests"
 	@echo "make test TEST=name SEED=n   one top-level test"
 	@echo "make elab        Yosys elaboration check of the synthesis file list"
@@ -59,6 +59,7 @@ help:
 	@echo "make coverage    line and branch coverage of rtl/ over the top-level tests"
 	@echo "make synth       full-size synthesis and timing (needs FLOW_HOME)"
 	@echo "make pnr         layout of one encoder, then of the fabric side (needs FLOW_HOME)"
+	@echo "make cells       generic Yosys cell count of each encoder unit"
 	@echo "make format      Verible formatting of rtl/ and dv/ in place"
 
 # CI
@@ -88,7 +89,7 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall +1364-2005ext+v --top-module $(TOP)
 SLANG_LINT_FLAGS := --top $(TOP) -Wextra -Wconversion -Werror --error-limit=0 \
   --map-keyword-version '1364-2005+.../*.v' $(addprefix --waiver-file ,$(SLANG_WAIVERS))
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) format-check
 
 lint-%: $(SIM_LIST)
 	@mkdir -p $(LINT_DIR)
@@ -147,7 +148,7 @@ formal: $(FORMAL_ALL)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi
+MUTANT_UNITS ?= bmap packer addr axi queues
 MUTANT_JOBS ?= 4
 
 mutants:
@@ -190,6 +191,30 @@ format:
 
 format-check:
 	$(VERIBLE_FORMAT) --inplace --verify $(FORMAT_FILES)
+
+# UNIT SIZES
+# A quick generic count of each encoder unit, synthesized as its own top
+# with the macros as blackboxes. make synth-encoder gives the ASAP7 figure,
+# which is roughly twice this count.
+CELL_DIR := $(BUILD_DIR)/cells
+CELL_LIST := rtl/sbt_encoder.f
+CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_evq sbt_bq sbt_frontend \
+  sbt_addr sbt_jtc sbt_former sbt_packer sbt_backend sbt_encoder
+
+cells: $(addprefix $(CELL_DIR)/,$(addsuffix .txt,$(CELL_MODULES)))
+	@for m in $(CELL_MODULES); do \
+	  printf '%-16s %8s\n' $$m $$(sed -n 's/^ *\([0-9][0-9]*\) *cells$$/\1/p' $(CELL_DIR)/$$m.txt | tail -1); \
+	done
+
+$(CELL_DIR)/%.txt: $(CELL_LIST) $(MACRO_BLACKBOXES) FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(YOSYS) -q -l $(CELL_DIR)/$*.log \
+	  -p 'read_slang $(MACRO_BLACKBOXES) -f $(CELL_LIST) --top $*; synth -top $* -noabc; tee -q -o $@ stat' \
+	  > /dev/null 2>&1 \
+	  || { tail -5 $(CELL_DIR)/$*.log; echo "error: $* did not synthesize" >&2; exit 1; }
+
+FORCE:
 
 # SYNTHESIS AND LAYOUT
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
