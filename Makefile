@@ -148,7 +148,7 @@ formal: $(FORMAL_ALL)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi queues
+MUTANT_UNITS ?= bmap packer addr axi queues funnel
 MUTANT_JOBS ?= 4
 
 mutants:

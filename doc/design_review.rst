@@ -110,8 +110,8 @@ Second review
    * - S4
      - A stop or start requested by a comparator in a dropped group was lost.
      - medium
-     - Comparators judge every presented group, and a pending stop is sent after the overflow packet.
-     - not yet covered (the comparators are not built)
+     - Comparators judge every presented group, a stop in a dropped group is sent after the overflow packet, and a start in a drop is taken by the overflow SYNC.
+     - cmp_drop, model tests (comparators)
    * - S5
      - A wait loop closed by a direct jump and ended by an interrupt was decoded as one pass, with no gap marked.
      - high
@@ -122,3 +122,46 @@ Second review
      - medium
      - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises at three free credits.
      - largest_group, stall_limit, bandwidth_axi
+
+Review of the encoder storage revision
+--------------------------------------
+
+The first encoder build mapped to about 307,000 cells, so the event queue
+and the back end were redesigned around a narrow main entry and a barrier
+queue, as Encoder microarchitecture (Main entry, Barrier payload) describes. The revised plan was reviewed in the
+same way before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R13
+     - The event queue held four whole lane slots of about 1,130 bits in 32 entries of flops, split into field arrays, and the back end copied whole entries down four stages, so the encoder mapped to about 307,000 cells and the full-size synthesis did not finish.
+     - high
+     - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
+     - make synth-encoder and make cells (per-unit table in the README)
+   * - R14
+     - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
+     - high
+     - The back end's first stage pops the barrier payload of each pass, so barrier addresses reach the compressor in program order, and a TRAP's handler is its record's target in the main entry.
+     - enc_largest_group, enc_periodic_target, enc_return_trap, unit-backend
+   * - R15
+     - An overflow recovery writes two payloads (OVF and the overflow SYNC) but was charged one credit, so from the second recovery a trap overwrote an unread payload.
+     - high
+     - Demand is computed by the same lane walk that writes the entries, including markers and overflow, restart and enable syncs, and each queue asserts that entries written never exceed credits charged.
+     - enc_overflow_recovery, enc_barrier_full, unit-frontend
+   * - R16
+     - In stall mode with the FIFO held full and two trap records in every group, the groups still arriving after stall rose needed more barrier entries than the threshold counted, so groups were dropped while stall held.
+     - high
+     - A stall threshold per queue in that queue's entries, from the known demand in flight and a worst case for the groups the core can still retire, and a barrier queue of 64 payloads.
+     - enc_stall_two_traps, stall_limit
+   * - R17
+     - A fully filtered group admitted after a drop took the overflow SYNC at an untraced block, and filtered groups could start an overflow while trace was off.
+     - medium
+     - A group with no traced record and no barrier takes no credit and is never dropped, and every sync point lands on the first traced block at or after it.
+     - enc_filter_syscall

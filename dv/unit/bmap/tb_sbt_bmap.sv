@@ -207,7 +207,7 @@ module tb_sbt_bmap;
       step(4'b1111, 4'b1111, Lanes'($urandom));
     end
     #0.3;
-    rst_core_n = 1'b0;
+    rst_core_n   = 1'b0;
     phase_errors = 0;
     repeat (3) begin
       @(negedge clk_core);
@@ -221,7 +221,7 @@ module tb_sbt_bmap;
     end
     sbt_syn_bar_s4 = '0;
     sbt_syn_bit_s4 = '0;
-    pending_valid = 1'b0;
+    pending_valid  = 1'b0;
     @(negedge clk_core);
     rst_core_n = 1'b1;
     if (phase_errors == 0) passed++;
