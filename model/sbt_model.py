@@ -58,10 +58,10 @@ def command_retire(args):
     return 0
 
 
-def _full_and_wrapped(args):
-    if args.full and args.wptr is not None:
-        print("error: --full and --wptr exclude each other, because a sink that stops "
-              "when full never wraps", file=sys.stderr)
+def _window_refused(args):
+    if args.iptr is not None and (args.wptr is None or not args.full):
+        print("error: --iptr describes a system-memory window that stopped on an error "
+              "response, so it needs --wptr and --full", file=sys.stderr)
         return True
     return False
 
@@ -102,6 +102,8 @@ def _regain_report(result, limit):
 def command_decode(args):
     # A wrapped system-memory image that stopped on an error response is both
     # wrapped and cut, so decode takes the two options together.
+    if _window_refused(args):
+        return EXIT_USAGE
     limit = config.load(args.cfg).sync_per if args.cfg else None
     image = elf.Image(args.elf)
     with open(args.trace, "rb") as handle:
@@ -110,7 +112,7 @@ def command_decode(args):
     if args.stream:
         result = decoder.decode(image, trace, full=args.full)
     else:
-        data, entries = sink.hart_stream(trace, args.hart, args.wptr)
+        data, entries = sink.hart_stream(trace, args.hart, args.wptr, args.iptr)
         result = decoder.decode(image, data, entries, wrapped=args.wptr is not None,
                                 full=args.full)
     undecodable = not args.stream and args.wptr is not None and not entries
@@ -156,14 +158,14 @@ def command_decode(args):
 
 
 def command_compare(args):
-    if _full_and_wrapped(args):
+    if _window_refused(args):
         return EXIT_USAGE
     cfg = config.load(args.cfg)
     model = encoder.encode_driven(records.read_groups(args.records),
                                   records.read_decisions(args.decisions), cfg)
     with open(args.trace, "rb") as handle:
         image = handle.read()
-    result = compare.compare_sink(model, image, args.hart, args.wptr, args.full)
+    result = compare.compare_sink(model, image, args.hart, args.wptr, args.full, args.iptr)
     pulses = []
     if args.triggers:
         observed = records.read_triggers(args.triggers)
@@ -177,16 +179,28 @@ def command_compare(args):
     if args.triggers:
         checked += f" and {len(model.triggers)} trigger pulses"
     if result.undecodable:
-        held = (f"its {checked} match the end of the model's stream" if result.bytes_checked
-                else "it has no frames in the image")
+        held = "it has no frames in the image"
+        if result.bytes_checked and args.full:
+            held = f"its {checked} match the model, placed {_placement(result)}"
+        elif result.bytes_checked:
+            held = f"its {checked} match the end of the model's stream"
         print(f"PASS: hart {args.hart} has no entry point after the oldest segment, so there "
               f"is no decodable data, and {held}")
-    elif args.full:
-        print(f"PASS: hart {args.hart}, {checked} match the model, and the sink stopped "
-              f"{result.unwritten} bytes before the end of the model's stream")
     else:
-        print(f"PASS: hart {args.hart}, {checked} match the model")
+        placed = (f", placed {_placement(result)}" if args.wptr is not None and result.places
+                  else "")
+        stopped = (f", and the sink stopped {result.unwritten} bytes before the end of the "
+                   "model's stream" if args.full else "")
+        print(f"PASS: hart {args.hart}, {checked} match the model{placed}{stopped}")
     return 0
+
+
+def _placement(result):
+    if result.by_end:
+        return "by the end of the model's stream"
+    if result.places == 1:
+        return "at the only place that fits"
+    return f"at the latest of {result.places} places that fit"
 
 
 def command_stats(args):
@@ -280,7 +294,12 @@ def _parser():
     decode.add_argument("--check", metavar="COMMITS", help="commit log to compare against")
     decode.add_argument("--hart", type=int, default=0, help="hart to decode (default 0)")
     decode.add_argument("--wptr", type=lambda text: int(text, 0),
-                        help="offset of the oldest segment of a wrapped image")
+                        help="offset of the oldest segment of a wrapped image, or SINK_WPTR "
+                             "with --iptr")
+    decode.add_argument("--iptr", type=lambda text: int(text, 0),
+                        help="SINK_IPTR of a system-memory window that stopped on an error "
+                             "response, which is then read from the first segment at or after "
+                             "it up to SINK_WPTR")
     decode.add_argument("--stream", action="store_true", help="the trace is one hart's stream")
     decode.add_argument("--full", action="store_true",
                         help="the sink stopped full, so the stream may end at any frame and "
@@ -300,10 +319,16 @@ def _parser():
     comparison.add_argument("--trace", required=True, help="sink image")
     comparison.add_argument("--hart", type=int, default=0, help="hart to compare (default 0)")
     comparison.add_argument("--wptr", type=lambda text: int(text, 0),
-                            help="offset of the oldest segment of a wrapped image")
+                            help="offset of the oldest segment of a wrapped image, or "
+                                 "SINK_WPTR with --iptr")
+    comparison.add_argument("--iptr", type=lambda text: int(text, 0),
+                            help="SINK_IPTR of a system-memory window that stopped on an error "
+                                 "response, which is then read from the first segment at or "
+                                 "after it up to SINK_WPTR")
     comparison.add_argument("--full", action="store_true",
-                            help="the sink stopped full, so the stream may be any whole-frame "
-                                 "prefix of the model's stream")
+                            help="the sink stopped full or on an error, so the stream may end "
+                                 "at any frame of the model's stream, and with --wptr it may "
+                                 "also begin at any frame")
     comparison.add_argument("--triggers", metavar="FILE",
                             help="cycles in which the hart's trigger was seen high, which must "
                                  f"be the model's trigger groups plus {compare.TRIGGER_LATENCY}")

@@ -58,6 +58,15 @@ stop_on_full_SET := bmap=2 jtc=0 ras=0
 reset_core_PROGS := $(MEASURED)
 reset_core_SET := max_records=8000
 reset_fabric_PROGS := $(MEASURED)
+# Clock ratio ends of the reset handshake, 0.4 and 2.5 fabric to core
+reset_core_ratio_low_PROGS := $(MEASURED)
+reset_core_ratio_low_SET := $(reset_core_SET) core_half_ps=1000 fabric_half_ps=2500
+reset_core_ratio_high_PROGS := $(MEASURED)
+reset_core_ratio_high_SET := $(reset_core_SET) core_half_ps=1250 fabric_half_ps=500
+reset_fabric_ratio_low_PROGS := $(MEASURED)
+reset_fabric_ratio_low_SET := core_half_ps=1000 fabric_half_ps=2500
+reset_fabric_ratio_high_PROGS := $(MEASURED)
+reset_fabric_ratio_high_SET := core_half_ps=1250 fabric_half_ps=500
 cfg_while_enabled_PROGS := $(MEASURED)
 sink_backpressure_PROGS := $(MEASURED)
 sink_backpressure_SET := bmap=4
@@ -86,6 +95,8 @@ axi_error_disable_PROGS := $(MEASURED)
 axi_error_disable_SET := max_records=100000
 axi_wrap_error_PROGS := $(wrap_decode_PROGS)
 axi_wrap_error_SET := $(wrap_decode_SET) max_records=1000000
+axi_wrap_reset_core_PROGS := $(wrap_decode_PROGS)
+axi_wrap_reset_core_SET := $(wrap_decode_SET) max_records=1000000
 bandwidth_axi_SET := bmap=1 jtc=0 ras=0
 
 # Comparator tests. A cmp_addr value of @N names the first block of at least

@@ -57,6 +57,8 @@ class Comparison:
         self.last_stamp = None
         self.undecodable = False
         self.unwritten = 0
+        self.places = 0  # model places that fit the oldest frames of a wrapped image
+        self.by_end = False  # placed by the end of the model's stream instead
 
     @property
     def ok(self):
@@ -67,13 +69,15 @@ class Comparison:
 
 
 def compare_stream(epochs, data, entries, wrapped=False, full=False):
-    """Compare one hart's observed stream with the model's epochs."""
+    """Compare one hart's observed stream with the model's epochs.
+
+    A wrapped image that also stopped, which a system-memory sink leaves
+    after an error response, is cut at both ends.
+    """
     result = Comparison()
     candidates = [(number, epoch) for number, epoch in enumerate(epochs) if epoch.data]
-    if wrapped and full:
-        raise ValueError("a sink that stopped full never wraps")
     if wrapped and not entries:
-        _check_undecodable(result, candidates, data)
+        _check_undecodable(result, candidates, data, full)
         return result
 
     skipped = entries[0] if wrapped else 0
@@ -92,12 +96,19 @@ def compare_stream(epochs, data, entries, wrapped=False, full=False):
 
     # A stream that a restart cut may have lost all its frames, so a chunk can
     # skip streams. A wrapped image is checked from the first entry point.
+    # Frames ahead of a restart at the first entry point are the end of a
+    # stream that the restart cut, so they fit anywhere before it.
+    if wrapped and skipped and chunks[0][0][0] == RESTART_HEADER:
+        following = _find(candidates, 0, *chunks[0])
+        _place_loose(result, candidates[:following[0] if following else len(candidates)],
+                     data[:skipped])
+        if not result.ok:
+            return result
+
     for chunk_number, (observed, observed_entries) in enumerate(chunks):
         if wrapped and chunk_number == 0 and observed[0] != RESTART_HEADER:
-            match = _locate_entry(result, candidates, chunks)
-            if match is not None and skipped:
-                match, observed, observed_entries = _extend_back(
-                    result, match, data[:skipped], observed, observed_entries)
+            match, observed, observed_entries = _locate_entry(result, candidates, chunks,
+                                                              data[:skipped], full)
             if match is None:
                 return result
         else:
@@ -123,13 +134,20 @@ def compare_stream(epochs, data, entries, wrapped=False, full=False):
     return result
 
 
-def _check_undecodable(result, candidates, data):
-    """A wrapped hart without an entry point must hold the end of the model's stream."""
+def _check_undecodable(result, candidates, data, full=False):
+    """A wrapped hart without an entry point must hold the end of the model's stream.
+
+    When the sink also stopped, its frames end anywhere in a stream, and they
+    are placed where bytes and timestamps fit.
+    """
     result.undecodable = True
     if not data:
         return
     if not candidates:
         result.problem(f"{len(data)} observed bytes that the model does not expect")
+        return
+    if full:
+        _place_loose(result, candidates, data)
         return
     number, epoch = candidates[-1]
     offset = len(epoch.data) - len(data)
@@ -140,34 +158,79 @@ def _check_undecodable(result, candidates, data):
     _check_chunk(result, number, epoch, _mask(epoch), offset, data, set(), final=True)
 
 
-def _locate_entry(result, candidates, chunks):
-    """The model's aligned SYNC at which a wrapped image's first entry point lies.
+def _place_loose(result, candidates, data):
+    """Check frames without an entry point that end anywhere in a stream."""
+    places = [(index, frame * FRAME_BYTES) for index in reversed(range(len(candidates)))
+              for frame in reversed(range(len(candidates[index][1].data) // FRAME_BYTES))]
+    fits = _fits(candidates, places, data, set())
+    if not fits:
+        result.problem(f"no place in the model's streams holds the {len(data)} observed "
+                       "bytes that precede every entry point")
+        return
+    result.places = len(fits)
+    _, number, epoch, mask, offset = fits[0]
+    _check_chunk(result, number, epoch, mask, offset, data, set(), final=False)
 
-    Without a restart after it, the first chunk ends where the model's last
-    stream ends, so its place is exact. Otherwise it lies in a stream before
-    the one the next chunk begins, and the latest aligned SYNC there whose
-    bytes, timestamps and entry flags fit is taken.
+
+def _locate_entry(result, candidates, chunks, ahead, full):
+    """Place the oldest frames of a wrapped image in the model's streams.
+
+    Without a later restart and with a sink that did not stop, the frames end
+    where the model's last stream ends, so their place is exact. Otherwise
+    the first entry frame is one of the model's aligned SYNCs in a stream
+    before the one the next chunk begins, and the frames ahead of it are the
+    end of what came before that SYNC. Every place where bytes, timestamps
+    and entry flags all fit is found. Two fitting places hold the same bytes,
+    so the latest is taken and the count is reported.
     """
     observed, observed_entries = chunks[0]
-    if len(chunks) == 1:
+    if len(chunks) == 1 and not full:
         index = len(candidates) - 1
         number, epoch = candidates[index]
         offset = len(epoch.data) - len(observed)
         if offset < 0:
             result.problem(f"{len(observed)} observed bytes from the first entry point, but the "
                            f"model's stream {number} holds only {len(epoch.data)}")
-            return None
-        return index, number, epoch, _mask(epoch), offset
+            return None, observed, observed_entries
+        result.places = 1
+        result.by_end = True
+        return _extend_back(result, (index, number, epoch, _mask(epoch), offset), ahead,
+                            observed, observed_entries)
 
-    following = _find(candidates, 0, *chunks[1])
-    bound = following[0] if following else len(candidates)
-    places = [(index, frame * FRAME_BYTES) for index in reversed(range(bound))
-              for frame in sorted(candidates[index][1].entries, reverse=True)]
-    match = _first_fit(candidates, places, observed, observed_entries)
-    if match is None:
+    bound = len(candidates)
+    if len(chunks) > 1:
+        following = _find(candidates, 0, *chunks[1])
+        bound = following[0] if following else len(candidates)
+    shift = len(ahead) // FRAME_BYTES
+    extended = ahead + observed
+    extended_entries = {frame + shift for frame in observed_entries}
+    syncs = [(index, frame * FRAME_BYTES) for index in reversed(range(bound))
+             for frame in sorted(candidates[index][1].entries, reverse=True)]
+    places = [(index, offset - len(ahead)) for index, offset in syncs if offset >= len(ahead)]
+    fits = _fits(candidates, places, extended, extended_entries)
+    if fits:
+        result.places = len(fits)
+        return fits[0], extended, extended_entries
+
+    # Report against the latest SYNC whose own frame fits.
+    near = _fits(candidates, syncs, observed[:FRAME_BYTES], None, bytes_only=True)
+    if near and near[0][4] < len(ahead):
+        number = near[0][1]
+        result.problem(f"{len(ahead)} bytes ahead of the first entry point, but the model's "
+                       f"stream {number} holds only {near[0][4]} bytes before the matching "
+                       "SYNC")
+    elif near:
+        index, number, epoch, mask, offset = near[0]
+        where = offset - len(ahead)
+        _check_chunk(result, number, epoch, mask, where, extended, extended_entries,
+                     final=False)
+        if result.ok:
+            result.problem(f"the frames from the first entry point fit the model's stream "
+                           f"{number} at byte offset {where} but not after it")
+    else:
         result.problem(f"no aligned SYNC of the model begins the {len(observed)} bytes from the "
                        "first entry point")
-    return match
+    return None, observed, observed_entries
 
 
 def _extend_back(result, match, ahead, observed, observed_entries):
@@ -180,6 +243,33 @@ def _extend_back(result, match, ahead, observed, observed_entries):
     shift = len(ahead) // FRAME_BYTES
     return ((index, number, epoch, mask, offset - len(ahead)), ahead + observed,
             {frame + shift for frame in observed_entries})
+
+
+def _fits(candidates, places, observed, observed_entries, bytes_only=False):
+    """Every place, in the order given, where the observed frames fit the model.
+
+    A fit needs the bytes outside the timestamps, the whole length, the
+    timestamp windows and the entry flags. With bytes_only the bytes of the
+    first frame are enough, which is used to report a mismatch.
+    """
+    found = []
+    masks = {}
+    for index, offset in places:
+        number, epoch = candidates[index]
+        if offset < 0 or offset + len(observed) > len(epoch.data):
+            if not bytes_only or offset < 0 or offset + FRAME_BYTES > len(epoch.data):
+                continue
+        if index not in masks:
+            masks[index] = _mask(epoch)
+        mask = masks[index]
+        probe = observed[:len(epoch.data) - offset]
+        if _first_difference(epoch.data, mask, offset, probe) is not None:
+            continue
+        if not bytes_only and not (_stamps_fit(epoch, offset, observed)
+                                   and _flags_fit(epoch, offset, observed, observed_entries)):
+            continue
+        found.append((index, number, epoch, mask, offset))
+    return found
 
 
 def _find(candidates, position, observed, observed_entries=None):
@@ -300,8 +390,8 @@ def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries
         result.last_stamp = value
 
 
-def compare_sink(encoder, image, hart, wptr=None, full=False):
-    data, entries = hart_stream(image, hart, wptr)
+def compare_sink(encoder, image, hart, wptr=None, full=False, iptr=None):
+    data, entries = hart_stream(image, hart, wptr, iptr)
     return compare_stream(encoder.epochs, data, entries, wrapped=wptr is not None, full=full)
 
 

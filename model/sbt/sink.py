@@ -1,6 +1,7 @@
 from .encoder import FRAME_BYTES
 
 SEGMENT_BYTES = 512
+BURST_BYTES = 256
 DATA_FRAMES = 31
 ENTRY_FLAG = 0x8
 HART_MASK = 0x7
@@ -68,23 +69,43 @@ def wrap_image(image, size):
     return bytes(buffer), len(image) % size
 
 
-def segments_in_order(image, wptr=None):
+def segments_in_order(image, wptr=None, iptr=None):
+    """Whole segments, oldest first.
+
+    A wrapped image starts at wptr. With iptr as well, the image is a whole
+    system-memory window that stopped on an error response. Its bursts from
+    wptr up to iptr may not have been written, so it is read from the first
+    segment at or after iptr up to the last whole segment before wptr.
+    """
     if len(image) % SEGMENT_BYTES:
         raise SinkError(f"image of {len(image)} bytes is not whole segments")
     count = len(image) // SEGMENT_BYTES
     first = 0
-    if wptr is not None:
+    if iptr is not None:
+        if wptr is None:
+            raise SinkError("iptr needs wptr")
+        for name, value in (("wptr", wptr), ("iptr", iptr)):
+            if value % BURST_BYTES or not 0 <= value <= len(image):
+                raise SinkError(f"{name} {value} is not a burst offset in the image")
+        # Equal pointers leave nothing to read, because then every burst of
+        # the window was in flight at the error.
+        ahead = (wptr - iptr) % max(len(image), 1)
+        skipped = -iptr % SEGMENT_BYTES
+        first = (iptr + skipped) // SEGMENT_BYTES % max(count, 1)
+        count = max(ahead - skipped - wptr % SEGMENT_BYTES, 0) // SEGMENT_BYTES
+    elif wptr is not None:
         if wptr % SEGMENT_BYTES or not 0 <= wptr < max(len(image), 1):
             raise SinkError(f"wptr {wptr} is not a segment offset in the image")
         first = wptr // SEGMENT_BYTES
+    total = len(image) // SEGMENT_BYTES
     for number in range(count):
-        where = ((first + number) % count) * SEGMENT_BYTES
+        where = ((first + number) % total) * SEGMENT_BYTES
         yield image[where:where + SEGMENT_BYTES]
 
 
-def hart_frames(image, hart, wptr=None):
+def hart_frames(image, hart, wptr=None, iptr=None):
     """Yield (frame, entry flag) of one hart in sink order, fillers skipped."""
-    for segment in segments_in_order(image, wptr):
+    for segment in segments_in_order(image, wptr, iptr):
         index = int.from_bytes(segment[DATA_FRAMES * FRAME_BYTES:], "little")
         for number in range(DATA_FRAMES):
             code = (index >> 4 * number) & 0xF
@@ -95,11 +116,11 @@ def hart_frames(image, hart, wptr=None):
                 yield frame, bool(code & ENTRY_FLAG)
 
 
-def hart_stream(image, hart, wptr=None):
+def hart_stream(image, hart, wptr=None, iptr=None):
     """One hart's bytes and the byte offsets of its entry-point frames."""
     data = bytearray()
     entries = []
-    for frame, entry in hart_frames(image, hart, wptr):
+    for frame, entry in hart_frames(image, hart, wptr, iptr):
         if entry:
             entries.append(len(data))
         data += frame

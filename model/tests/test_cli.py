@@ -163,9 +163,14 @@ def test_full_sink_options(synthetic, cfg, tmp_path):
     assert checked.returncode == 0 and b"end of image" in checked.stdout, checked.stdout
     assert run(*decode_arguments).returncode == 1
 
-    refused = run(*compare_arguments, "--full", "--wptr", 0)
-    assert refused.returncode == 2 and b"exclude each other" in refused.stderr
-    assert run(*decode_arguments, "--full", "--wptr", 0).returncode != 2
+    both = run(*compare_arguments, "--full", "--wptr", 0)
+    assert both.returncode == 0 and b"only place that fits" in both.stdout, both.stdout
+    assert run(*decode_arguments, "--full", "--wptr", 0).returncode == 0
+
+    for options in (["--iptr", 256], ["--iptr", 256, "--wptr", 0], ["--iptr", 256, "--full"]):
+        for command in (compare_arguments, decode_arguments):
+            refused = run(*command, *options)
+            assert refused.returncode == 2 and b"needs --wptr and --full" in refused.stderr
 
 
 def test_wrapped_hart_without_entry_point(synthetic, cfg, tmp_path):

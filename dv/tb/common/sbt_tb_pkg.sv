@@ -138,14 +138,14 @@ package sbt_tb_pkg;
     else $fwrite(check_fd, "%s %s\n", name, command);
   endfunction
 
-  function automatic void add_hart_checks(int hart, string cfg_json, string wptr_arg,
-                                          string elf = "", string commits = "",
-                                          longint unsigned skip = 0, int coverage = COVER_NONE,
-                                          bit compare_bytes = 1'b1, string triggers = "");
+  function automatic void add_hart_checks(
+      int hart, string cfg_json, string wptr_arg, string elf = "", string commits = "",
+      longint unsigned skip = 0, int coverage = COVER_NONE, bit compare_bytes = 1'b1,
+      string triggers = "", string trace_name = "sink.bin");
     string records = $sformatf("%shart%0d.%0d.rec", out_dir, hart, session);
     string decisions = $sformatf("%shart%0d.%0d.dec", out_dir, hart, session);
     string window = $sformatf("%shart%0d.window", out_dir, hart);
-    string trace = {out_dir, "sink.bin"};
+    string trace = {out_dir, trace_name};
     string trigger_arg = (triggers == "") ? "" : {" --triggers ", triggers};
     if (compare_bytes)
       add_check($sformatf("compare%0d", hart), $sformatf(

@@ -13,10 +13,13 @@ from sbt import encoder as model_encoder  # noqa: E402
 from sbt import records as model_records  # noqa: E402
 
 MODEL_FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv")
-BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "context_phase")
+BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "context_phase",
+                "core_half_ps", "fabric_half_ps")
 DEFAULTS = {"va": 64, "bmap": 32, "jtc": 0, "ras": 0, "sync_per": 4096, "priv": 0xF,
             "stall_en": 0, "stall_limit": 1024, "ovf_space": 32, "cmp_random": 0,
-            "context_phase": 0}
+            "context_phase": 0, "core_half_ps": 833, "fabric_half_ps": 1250}
+RUN_FIELDS = ("sync_per", "stall_limit", "ovf_space", "context_phase", "core_half_ps",
+              "fabric_half_ps")
 COMPARATOR_FIELDS = tuple(model_config.COMPARATOR_FIELDS)
 NAMES = {"cmp_action": model_config.ACTIONS, "ctx_action": model_config.ACTIONS,
          "range_mode": model_config.RANGES}
@@ -258,8 +261,7 @@ def main():
         programmed |= any(tuple(fields[key]) != getattr(model_config.Config(), key)
                           for key in COMPARATOR_FIELDS)
         if hart == 0:
-            plusargs += [f"+{key}={fields[key]}"
-                         for key in ("sync_per", "stall_limit", "ovf_space", "context_phase")]
+            plusargs += [f"+{key}={fields[key]}" for key in RUN_FIELDS]
 
         for key, file_path in files.items():
             if not os.path.isfile(file_path):

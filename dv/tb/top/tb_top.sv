@@ -50,17 +50,28 @@ module tb_top;
   logic rst_fabric_n;
   int core_half_ps = 833;
   int fabric_half_ps = 1250;
+  int fabric_run_half_ps;  // restored after each fabric slowdown
+  int slower_half_ps;
   bit core_clock_stopped;  // holds clk_core low from its next falling edge
   longint unsigned fabric_cycle;
 
-  always begin
-    #(core_half_ps);
-    if (clk_core || !core_clock_stopped) clk_core = ~clk_core;
-  end
-
-  always begin
-    #(fabric_half_ps);
-    clk_fabric = ~clk_fabric;
+  // The half periods are read before the first edge, so that a run at
+  // another clock ratio never sees an edge at the nominal period.
+  initial begin
+    void'($value$plusargs("core_half_ps=%d", core_half_ps));
+    void'($value$plusargs("fabric_half_ps=%d", fabric_half_ps));
+    fabric_run_half_ps = fabric_half_ps;
+    slower_half_ps = (core_half_ps > fabric_half_ps) ? core_half_ps : fabric_half_ps;
+    fork
+      forever begin
+        #(core_half_ps);
+        if (clk_core || !core_clock_stopped) clk_core = ~clk_core;
+      end
+      forever begin
+        #(fabric_half_ps);
+        clk_fabric = ~clk_fabric;
+      end
+    join
   end
 
   always @(posedge clk_core) core_cycle++;
@@ -349,14 +360,17 @@ module tb_top;
     end
   endtask
 
+  // Each release falls within 0.8 of the slower clock period, which is
+  // 2000 ps at the nominal clocks.
   task automatic reset_both();
+    int release_window_ps = 8 * slower_half_ps / 5;
     rst_core_n = 1'b0;
     rst_fabric_n = 1'b0;
     fabric_in_reset = 1'b1;
     core_cycles(6);
-    #(1 + $urandom % 2000);
+    #(1 + $urandom % release_window_ps);
     rst_fabric_n = 1'b1;
-    #(1 + $urandom % 2000);
+    #(1 + $urandom % release_window_ps);
     rst_core_n = 1'b1;
     fabric_cycles(4);
     fabric_in_reset = 1'b0;
@@ -1031,10 +1045,12 @@ module tb_top;
   // A sink that stopped on an error, and a stream cut by a core reset, hold
   // a whole-frame prefix, which the model takes as it does a full sink.
   bit sink_stopped;
-  bit skip_compare;
+  string window_arg;  // the pointers of a whole system-memory window
+  string trace_name = "sink.bin";
 
   function automatic void add_model_checks(bit decode, bit cut = 1'b0);
     string wptr_arg = wrapped ? $sformatf(" --wptr %0d", wptr) : "";
+    if (window_arg != "") wptr_arg = window_arg;
     if (sink_stopped || full || cut) wptr_arg = {wptr_arg, " --full"};
     check_all_decided(HARTS);
     for (int h = 0; h < HARTS; h++) begin
@@ -1046,9 +1062,10 @@ module tb_top;
         coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
       if (decode && commits_path[h] != "" && admits[h] != 0)
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
-                        cores[h].session_skip, coverage, !skip_compare, triggers);
+                        cores[h].session_skip, coverage, 1'b1, triggers, trace_name);
       else
-        add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, !skip_compare, triggers);
+        add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, 1'b1, triggers,
+                        trace_name);
     end
   endfunction
 
@@ -1160,7 +1177,7 @@ module tb_top;
     // Groups in flight at the ingress would be lost without a decision.
     hold_cores(1'b1);
     core_cycles(12);
-    #(1 + $urandom % 1666);
+    #(1 + $urandom % (2 * core_half_ps));
     rst_core_n = 1'b0;
     core_in_reset = 1'b1;
     core_cycles(rng.between(3, 20));
@@ -1170,7 +1187,7 @@ module tb_top;
       apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
       apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
     end
-    #(1 + $urandom % 1666);
+    #(1 + $urandom % (2 * core_half_ps));
     rst_core_n = 1'b1;
     core_in_reset = 1'b0;
 
@@ -1208,7 +1225,10 @@ module tb_top;
   // domain leaves reset, and a new session afterwards.
   task automatic test_reset_fabric();
     logic [31:0] data;
+    logic [31:0] status;
     bit error;
+    longint unsigned released;
+    int idle_limit;
     load_programs(max_records);
     hold_cores(1'b1);
     configure();
@@ -1219,18 +1239,35 @@ module tb_top;
     // The encoders ignore the retire lanes during the fabric reset.
     hold_cores(1'b1);
     core_cycles(12);
-    #(1 + $urandom % 2500);
+    #(1 + $urandom % (2 * fabric_half_ps));
     rst_fabric_n = 1'b0;
     fabric_in_reset = 1'b1;
     fabric_reset_cycle = core_cycle;
     fabric_cycles(rng.between(3, 20));
-    #(1 + $urandom % 2500);
+    #(1 + $urandom % (2 * fabric_half_ps));
     rst_fabric_n = 1'b1;
+    released = fabric_cycle;
     apb.transfer(1'b0, REG_ID, '0, 4'h0, data, error);
     if (error || data !== ID_VALUE) fail($sformatf("ID read while leaving reset: 0x%08h", data));
     apb.check(REG_CTRL, 32'h0);
     apb.check(REG_HART_EN, 32'h0);
-    apb.check(REG_STATUS, STATUS_IDLE, STATUS_IDLE | STATUS_FULL | STATUS_WRAPPED | STATUS_ERR);
+    apb.check(REG_STATUS, 32'h0, STATUS_FULL | STATUS_WRAPPED | STATUS_ERR);
+
+    // IDLE can read 0 until both sides of every crossing are up. We hold it
+    // to the 32 core cycles in which the core side resynchronizes, plus the
+    // fabric domain's own release.
+    idle_limit = 4 + (32 * core_half_ps + fabric_half_ps - 1) / fabric_half_ps;
+    do
+      apb.read(REG_STATUS, status);
+    while (!status[0] && fabric_cycle - released <= 64'(idle_limit));
+    if (!status[0])
+      fail($sformatf("IDLE still 0 %0d fabric cycles after the fabric reset", idle_limit));
+    else
+      note($sformatf(
+           "IDLE read 1 %0d fabric cycles after the fabric reset, limit %0d",
+           fabric_cycle - released,
+           idle_limit
+           ));
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), HART_CFG_RESET);
     apb.check(REG_SYNC_PER, 32'd4096);
     fabric_in_reset = 1'b0;
@@ -1351,10 +1388,10 @@ module tb_top;
     start_session(1'b1, 8'hff);
     hold_cores(1'b0);
     for (int phase = 0; phase < phases && !cores_finished(); phase++) begin
-      fabric_speed(phase % 2 == 0 ? slow_half_ps : 1250);
+      fabric_speed(phase % 2 == 0 ? slow_half_ps : fabric_run_half_ps);
       core_cycles(rng.between(phase_cycles / 3, phase_cycles));
     end
-    fabric_speed(1250);
+    fabric_speed(fabric_run_half_ps);
     wait_cores_finished(200000);
     finish_programs();
   endtask
@@ -1385,12 +1422,12 @@ module tb_top;
       wait_any_drop(20000, hart);
       if (hart < 0) begin
         fail($sformatf("round %0d: no hart dropped", round));
-        fabric_speed(1250);
+        fabric_speed(fabric_run_half_ps);
         break;
       end
       apb.write(REG_HART_EN, 32'hff & ~(32'h1 << hart));
       note($sformatf("hart %0d disabled during a drop", hart));
-      fabric_speed(1250);
+      fabric_speed(fabric_run_half_ps);
       core_cycles(1000);
       apb.write(REG_HART_EN, 32'hff);
       core_cycles(500);
@@ -1401,7 +1438,7 @@ module tb_top;
     if (hart < 0) fail("no drop before the final flush");
     else note($sformatf("flush while hart %0d drops", hart));
     apb.write(REG_CTRL, CTRL_FLUSH);
-    fabric_speed(1250);
+    fabric_speed(fabric_run_half_ps);
     hold_cores(1'b1);
     apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
     read_sink();
@@ -1440,7 +1477,7 @@ module tb_top;
           cores[h].group_plan.delete();
           cores[h].records.delete();
         end
-        fabric_speed(1250);
+        fabric_speed(fabric_run_half_ps);
         for (int cycle = 0; cycle < 30000; cycle++) begin
           bit all_marked = 1'b1;
           for (int h = 0; h < HARTS; h++) all_marked &= (ovf_marks[h] != marks[h]);
@@ -1497,7 +1534,7 @@ module tb_top;
   localparam int FLUSH_WAIT_CYCLES = 3000;
 
   task automatic stop_core_clock();
-    #(1 + $urandom % 1666);
+    #(1 + $urandom % (2 * core_half_ps));
     core_clock_stopped = 1'b1;
     #(2 * core_half_ps);
     if (clk_core !== 1'b0) fail("clk_core did not stop low");
@@ -1560,7 +1597,7 @@ module tb_top;
 
     // A hart whose core domain is in reset counts as drained, so the flush
     // ends without clk_core. Whatever the FIFOs had not delivered is lost.
-    #(1 + $urandom % 2500);
+    #(1 + $urandom % (2 * fabric_half_ps));
     rst_core_n = 1'b0;
     core_in_reset = 1'b1;
     start = fabric_cycle;
@@ -1575,7 +1612,7 @@ module tb_top;
     // The domain leaves reset with no hart enabled and adds nothing.
     start_core_clock();
     core_cycles(rng.between(3, 20));
-    #(1 + $urandom % 1666);
+    #(1 + $urandom % (2 * core_half_ps));
     rst_core_n = 1'b1;
     core_in_reset = 1'b0;
     core_cycles(100);
@@ -1850,6 +1887,35 @@ module tb_top;
     end
   endtask
 
+  // A core-domain reset once the window has wrapped twice, and enough
+  // traffic after it that the restart lies inside the last window. Each hart
+  // then holds the end of a stream that the reset cut, followed by its
+  // restarted stream.
+  task automatic test_axi_wrap_reset_core();
+    longint unsigned bursts_per_wrap;
+    longint unsigned reset_burst;
+    longint unsigned wraps;
+
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(45, 60);
+    start_axi_programs(32'h0000_4000);
+    bursts_per_wrap = longint'(sink_size) / longint'(BURST_BYTES);
+    while (axi.aw_count < 2 * bursts_per_wrap && !any_core_finished()) core_cycles(100);
+    core_reset_pulse(1'b0);
+    reset_burst = axi.aw_count;
+    note($sformatf("core reset at burst %0d", reset_burst));
+    while (axi.aw_count < reset_burst + bursts_per_wrap / 2 && !any_core_finished())
+      core_cycles(100);
+    if (any_core_finished()) fail("a program ended before the restart was half a window back");
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    wraps = axi.ok_prefix * BURST_BYTES / longint'(sink_size);
+    note($sformatf("window wrapped %0d times", wraps));
+    if (wraps < 2) fail($sformatf("window wrapped %0d times, the test needs 2", wraps));
+    add_model_checks(1'b1);
+  endtask
+
   // Disable with 16 bursts outstanding, then one SLVERR or DECERR among
   // their responses.
   task automatic test_axi_error_disable();
@@ -1943,18 +2009,20 @@ module tb_top;
     first = floor_segment(longint'(axi_iptr) + longint'(SEGMENT_BYTES) - 1) % size;
     last  = floor_segment(longint'(axi_wptr));
     note($sformatf("decoding window offsets 0x%05h up to 0x%05h", first, last));
+    load_axi_image(0, size, "buffer.bin");
     load_axi_image(first, (last + size - first) % size, "sink.bin");
     wrapped = 1'b1;
     wptr = 0;
     check_sink_structure();
     sink_stopped = 1'b1;
 
-    // The model's compare takes a stopped sink only when it never wrapped.
-    skip_compare = 1'b1;
+    // The model finds the same window in the whole buffer from the two
+    // pointers.
+    window_arg   = $sformatf(" --wptr %0d --iptr %0d", axi_wptr, axi_iptr);
+    trace_name   = "buffer.bin";
     add_model_checks(1'b1, 1'b1);
 
     // The naive reading from SINK_WPTR
-    load_axi_image(0, size, "buffer.bin");
     fd = $fopen({out_dir, "from_wptr.txt"}, "w");
     for (int h = 0; h < HARTS; h++)
       if (admits[h] != 0)
@@ -2227,7 +2295,7 @@ module tb_top;
         if (!relabelled[h]) note($sformatf("episode %0d: hart %0d did not drop", episode, h));
       end
       if (short_run) core_cycles(DROP_HOLD_SLOW);
-      fabric_speed(1250);
+      fabric_speed(fabric_run_half_ps);
       core_cycles(rng.between(2000, 3000));
     end
   endtask
@@ -2313,6 +2381,12 @@ module tb_top;
     rng = new(64'(seed));
     plusargs_read = 1'b1;
     apb = new(apb_bus);
+    note($sformatf(
+         "clocks: core half period %0d ps, fabric half period %0d ps, fabric to core ratio %0.3f",
+         core_half_ps,
+         fabric_half_ps,
+         real'(core_half_ps) / real'(fabric_half_ps)
+         ));
     if (max_records == 0 && test != "wrap_decode" && test != "stop_on_full" &&
         test != "trap_storm_entry")
       max_records = 4000;
@@ -2342,8 +2416,8 @@ module tb_top;
       "flush_open_map": test_flush_open_map();
       "wrap_decode": test_wrap_decode();
       "stop_on_full": test_stop_on_full();
-      "reset_core": test_reset_core();
-      "reset_fabric": test_reset_fabric();
+      "reset_core", "reset_core_ratio_low", "reset_core_ratio_high": test_reset_core();
+      "reset_fabric", "reset_fabric_ratio_low", "reset_fabric_ratio_high": test_reset_fabric();
       "cfg_while_enabled": test_cfg_while_enabled();
       "sink_backpressure": test_backpressure(6000, 8);
       "overflow_in_sync", "overflow_open_map": begin
@@ -2366,6 +2440,7 @@ module tb_top;
       "axi_wrap_decode": test_axi_wrap_decode();
       "axi_error_disable": test_axi_error_disable();
       "axi_wrap_error": test_axi_wrap_error();
+      "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
       "cmp_address_actions", "cmp_context_actions", "cmp_trigger_status", "cmp_ranges",
           "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
