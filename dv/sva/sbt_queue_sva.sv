@@ -17,7 +17,9 @@ module sbt_queue_sva #(
     input logic             head_valid,
     input logic [HeadW-1:0] head,
     input logic             take,
-    input logic [   PtrW:0] count
+    input logic [   PtrW:0] count,
+    input logic [   PtrW:0] rd_ptr,
+    input logic [   PtrW:0] rd_plus
 );
 
   int count_expected;
@@ -54,6 +56,11 @@ module sbt_queue_sva #(
   a_head_arrives :
   assert property (!head_valid && count != 0 |=> head_valid);
 
+  // READ AHEAD
+  // The row after the head is addressed from this copy of rd_ptr + 1.
+  a_plus_tracks :
+  assert property (rd_plus == rd_ptr + 1'b1);
+
   c_full :
   cover property (int'(count) == Depth);
   c_full_take :
@@ -80,7 +87,9 @@ bind sbt_evq sbt_queue_sva #(
     .head_valid(head_valid),
     .head      (head_entry),
     .take      (take),
-    .count     (sbt_evq_count)
+    .count     (sbt_evq_count),
+    .rd_ptr    (sbt_evq_rd_ptr),
+    .rd_plus   (sbt_evq_rd_plus)
 );
 
 bind sbt_bq sbt_queue_sva #(
@@ -98,5 +107,7 @@ bind sbt_bq sbt_queue_sva #(
     .head_valid(head_valid),
     .head      (head_payload),
     .take      (take),
-    .count     (sbt_bq_count)
+    .count     (sbt_bq_count),
+    .rd_ptr    (sbt_bq_rd_ptr),
+    .rd_plus   (sbt_bq_rd_plus)
 );

@@ -38,7 +38,8 @@ module sbt_bq (
   reg [SBT_BQ_PTR_W:0] sbt_bq_wr_ptr;
   reg [SBT_BQ_PTR_W:0] sbt_bq_seen_ptr;  // write pointer of the previous cycle
   reg [SBT_BQ_PTR_W:0] sbt_bq_rd_ptr;
-  wire [SBT_BQ_PTR_W:0] sbt_bq_rd_next;
+  reg [SBT_BQ_PTR_W:0] sbt_bq_rd_plus;  // rd_ptr + 1
+  wire [SBT_BQ_PTR_W:0] sbt_bq_rd_at;
   // Occupancy, read by the queue checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SBT_BQ_PTR_W:0] sbt_bq_count;
@@ -58,7 +59,6 @@ module sbt_bq (
   // trails the write pointer by one cycle, and no payload bypasses the macros.
   assign head_valid = sbt_bq_rd_ptr != sbt_bq_seen_ptr;
   assign take = pop && head_valid;
-  assign sbt_bq_rd_next = sbt_bq_rd_ptr + {{SBT_BQ_PTR_W{1'b0}}, take};
   assign sbt_bq_count = sbt_bq_wr_ptr - sbt_bq_rd_ptr;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -66,14 +66,19 @@ module sbt_bq (
       sbt_bq_wr_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_seen_ptr <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
+      sbt_bq_rd_plus  <= {{SBT_BQ_PTR_W{1'b0}}, 1'b1};
     end else if (clear) begin
       sbt_bq_wr_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_seen_ptr <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
+      sbt_bq_rd_plus  <= {{SBT_BQ_PTR_W{1'b0}}, 1'b1};
     end else begin
       sbt_bq_wr_ptr   <= sbt_bq_wr_ptr + {{(SBT_BQ_PTR_W + 1 - SBT_BQ_PUSH_W) {1'b0}}, push};
       sbt_bq_seen_ptr <= sbt_bq_wr_ptr;
-      sbt_bq_rd_ptr   <= sbt_bq_rd_next;
+      if (take) begin
+        sbt_bq_rd_ptr  <= sbt_bq_rd_plus;
+        sbt_bq_rd_plus <= sbt_bq_rd_plus + 1'b1;
+      end
     end
   end
 
@@ -89,11 +94,14 @@ module sbt_bq (
       sbt_bq_turn_one;
 
   // READ SIDE
-  // Every bank is addressed at the row of the next head, and only the bank
-  // that holds it is read, when the head moves or is not yet valid.
-  assign sbt_bq_rd_bank = sbt_bq_rd_next[BANK_SEL_W-1:0];
-  assign sbt_bq_rd_row = {{(ROW_W - BANK_ROW_W) {1'b0}}, sbt_bq_rd_next[SBT_BQ_PTR_W-1:BANK_SEL_W]};
-  assign sbt_bq_rd_enable = (take || !head_valid) && sbt_bq_rd_next != sbt_bq_wr_ptr;
+  // The payload after a valid head is read every cycle whether or not the
+  // head is taken, so pop reaches only flops and never a macro pin. It sits
+  // in the next bank, so the bank that holds the head keeps its output and
+  // no copy of the head is needed.
+  assign sbt_bq_rd_at = head_valid ? sbt_bq_rd_plus : sbt_bq_rd_ptr;
+  assign sbt_bq_rd_bank = sbt_bq_rd_at[BANK_SEL_W-1:0];
+  assign sbt_bq_rd_row = {{(ROW_W - BANK_ROW_W) {1'b0}}, sbt_bq_rd_at[SBT_BQ_PTR_W-1:BANK_SEL_W]};
+  assign sbt_bq_rd_enable = sbt_bq_rd_at != sbt_bq_wr_ptr;
 
   // BANKS
   genvar bank;

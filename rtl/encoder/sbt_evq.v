@@ -33,7 +33,10 @@ module sbt_evq (
   reg [SBT_EVQ_PTR_W:0] sbt_evq_wr_ptr;
   reg [SBT_EVQ_PTR_W:0] sbt_evq_seen_ptr;  // write pointer of the previous cycle
   reg [SBT_EVQ_PTR_W:0] sbt_evq_rd_ptr;
-  wire [SBT_EVQ_PTR_W:0] sbt_evq_rd_next;
+  reg [SBT_EVQ_PTR_W:0] sbt_evq_rd_plus;  // rd_ptr + 1
+  reg sbt_evq_fresh;  // the macro output holds the head
+  reg [SBT_ME_W-1:0] sbt_evq_head_copy;
+  wire [SBT_EVQ_PTR_W:0] sbt_evq_rd_at;
   // Occupancy, read by the queue checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SBT_EVQ_PTR_W:0] sbt_evq_count;
@@ -53,7 +56,6 @@ module sbt_evq (
   // trails the write pointer by one cycle, and no entry bypasses the macros.
   assign head_valid = sbt_evq_rd_ptr != sbt_evq_seen_ptr;
   assign take = pop && head_valid;
-  assign sbt_evq_rd_next = sbt_evq_rd_ptr + {{SBT_EVQ_PTR_W{1'b0}}, take};
   assign sbt_evq_count = sbt_evq_wr_ptr - sbt_evq_rd_ptr;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -61,24 +63,34 @@ module sbt_evq (
       sbt_evq_wr_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_seen_ptr <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
+      sbt_evq_rd_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
+      sbt_evq_fresh    <= 1'b1;
     end else if (clear) begin
       sbt_evq_wr_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_seen_ptr <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
+      sbt_evq_rd_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
+      sbt_evq_fresh    <= 1'b1;
     end else begin
       if (push) begin
         sbt_evq_wr_ptr <= sbt_evq_wr_ptr + 1'b1;
       end
       sbt_evq_seen_ptr <= sbt_evq_wr_ptr;
-      sbt_evq_rd_ptr   <= sbt_evq_rd_next;
+      if (take) begin
+        sbt_evq_rd_ptr  <= sbt_evq_rd_plus;
+        sbt_evq_rd_plus <= sbt_evq_rd_plus + 1'b1;
+      end
+      sbt_evq_fresh <= pop || !head_valid;
     end
   end
 
   // MACROS
-  // The head is read again only when it moves or is not yet valid.
-  assign sbt_evq_rd_enable = (take || !head_valid) && sbt_evq_rd_next != sbt_evq_wr_ptr;
+  // The row after a valid head is read every cycle whether or not the head
+  // is taken, so pop reaches only flops and never a macro pin.
+  assign sbt_evq_rd_at = head_valid ? sbt_evq_rd_plus : sbt_evq_rd_ptr;
+  assign sbt_evq_rd_enable = sbt_evq_rd_at != sbt_evq_wr_ptr;
   assign sbt_evq_wr_row = {{(ROW_W - SBT_EVQ_PTR_W) {1'b0}}, sbt_evq_wr_ptr[SBT_EVQ_PTR_W-1:0]};
-  assign sbt_evq_rd_row = {{(ROW_W - SBT_EVQ_PTR_W) {1'b0}}, sbt_evq_rd_next[SBT_EVQ_PTR_W-1:0]};
+  assign sbt_evq_rd_row = {{(ROW_W - SBT_EVQ_PTR_W) {1'b0}}, sbt_evq_rd_at[SBT_EVQ_PTR_W-1:0]};
   assign sbt_evq_wr_word = {{(STORE_W - SBT_ME_W) {1'b0}}, push_entry};
 
   genvar word;
@@ -96,6 +108,15 @@ module sbt_evq (
     end
   endgenerate
 
-  assign head_entry = sbt_evq_rd_word[SBT_ME_W-1:0];
+  // HEAD
+  // After a take or while the head is invalid the macro output is the head,
+  // otherwise the macro already holds the row after it and the copy is used.
+  always @(posedge clk_core) begin
+    if (sbt_evq_fresh) begin
+      sbt_evq_head_copy <= sbt_evq_rd_word[SBT_ME_W-1:0];
+    end
+  end
+
+  assign head_entry = sbt_evq_fresh ? sbt_evq_rd_word[SBT_ME_W-1:0] : sbt_evq_head_copy;
 
 endmodule

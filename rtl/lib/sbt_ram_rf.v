@@ -21,6 +21,17 @@ module sbt_ram_rf (
   input wire [ADDR_W-1:0] rd_addr;
   output wire [DATA_W-1:0] rd_data;  // registered in the macro
 
+  wire [ADDR_W-1:0] sbt_ram_wr_addr;
+  wire [DATA_W-1:0] sbt_ram_wr_data;
+
+  // WRITE GATING
+  // Write address and data are forced to zero when no write is made. This
+  // keeps the macro inputs quiet, and the gate between the flops and the
+  // macro pins covers the macro's 50 ps hold, which a flop's clock-to-Q
+  // alone does not meet at the fast corner.
+  assign sbt_ram_wr_addr = wr_addr & {ADDR_W{wr_enable}};
+  assign sbt_ram_wr_data = wr_data & {DATA_W{wr_enable}};
+
   fakeregfile_64x64 u_macro (
       .rclk     (clk),
       .ren_in   (rd_enable),
@@ -28,8 +39,8 @@ module sbt_ram_rf (
       .rdata_out(rd_data),
       .wclk     (clk),
       .wen_in   (wr_enable),
-      .waddr_in (wr_addr),
-      .wdata_in (wr_data),
+      .waddr_in (sbt_ram_wr_addr),
+      .wdata_in (sbt_ram_wr_data),
       .wmask_in ({DATA_W{1'b1}})
   );
 

@@ -82,6 +82,14 @@ module tb_sbt_queues;
   int unsigned main_push_take;
   int unsigned barrier_push_take;
   int unsigned busy_clears;
+  int unsigned main_low_take;  // take with at most two entries held
+  int unsigned barrier_low_take;
+  int unsigned main_high_take;  // take with at most two entries free
+  int unsigned barrier_high_take;
+  int unsigned main_held;  // head held for a cycle and then taken
+  int unsigned barrier_held;
+  bit main_was_held;
+  bit barrier_was_held;
   int unsigned bank_pushes[SBT_BQ_BANKS][MaxPush+1];
 
   function automatic void fail(input string what);
@@ -116,6 +124,10 @@ module tb_sbt_queues;
     if (main_ref.size() == MainDepth && evq_take) main_full_take++;
     if (evq_push && evq_take) main_push_take++;
     if (evq_head_valid) main_checked++;
+    if (evq_take && main_ref.size() <= 2) main_low_take++;
+    if (evq_take && main_ref.size() >= MainDepth - 2) main_high_take++;
+    if (evq_take && main_was_held) main_held++;
+    main_was_held = evq_head_valid && !evq_pop && !clear;
     if (evq_take && expect_valid) void'(main_ref.pop_front());
     if (clear) main_ref.delete();
     else if (evq_push) main_ref.push_back('{data: evq_push_entry, stamp: cycle});
@@ -133,6 +145,10 @@ module tb_sbt_queues;
     if (barrier_ref.size() == BarrierDepth && bq_take) barrier_full_take++;
     if (bq_push != 0 && bq_take) barrier_push_take++;
     if (bq_head_valid) barrier_checked++;
+    if (bq_take && barrier_ref.size() <= 2) barrier_low_take++;
+    if (bq_take && barrier_ref.size() >= BarrierDepth - 2) barrier_high_take++;
+    if (bq_take && barrier_was_held) barrier_held++;
+    barrier_was_held = bq_head_valid && !bq_pop && !clear;
     if (bq_take && expect_valid) void'(barrier_ref.pop_front());
     if (clear) begin
       barrier_ref.delete();
@@ -285,6 +301,20 @@ module tb_sbt_queues;
     clear = 1'b1;
     traffic(80, 50, 60, 60, 0, 100);
 
+    // Near empty, where every head is read in the cycle after its row is
+    // written and a take can meet a push of the next entry
+    traffic(0, 100, 0, 100, 0, 90);
+    traffic(40, 90, 30, 90, 0, 400);
+    traffic(60, 60, 50, 60, 0, 400);
+    traffic(90, 90, 60, 90, 0, 400);
+
+    // Near full, topped up as fast as entries are taken
+    traffic(100, 0, 100, 0, 0, 80);
+    traffic(100, 50, 100, 50, 0, 400);
+    traffic(100, 90, 100, 90, 0, 400);
+    traffic(100, 20, 100, 20, 0, 400);
+    traffic(0, 100, 0, 100, 0, 90);
+
     // Random phases of every balance, some with clears
     for (int phase = 0; phase < 400; phase++) begin
       traffic($urandom_range(100), $urandom_range(100), $urandom_range(100), $urandom_range(100),
@@ -313,12 +343,17 @@ module tb_sbt_queues;
     if (main_empty_pop == 0 || barrier_empty_pop == 0) fail("no pop of an empty queue");
     if (main_push_take == 0 || barrier_push_take == 0) fail("no push and take in one cycle");
     if (busy_clears == 0) fail("no clear in mid-traffic");
+    if (main_low_take == 0 || barrier_low_take == 0) fail("no take with the queue near empty");
+    if (main_high_take == 0 || barrier_high_take == 0) fail("no take with the queue near full");
+    if (main_held == 0 || barrier_held == 0) fail("no take of a head held for a cycle");
     for (int bank = 0; bank < SBT_BQ_BANKS; bank++) begin
       for (int count = 1; count <= MaxPush; count++) begin
         if (bank_pushes[bank][count] == 0)
           fail($sformatf("no push of %0d payloads from bank %0d", count, bank));
       end
     end
+    $display("takes near empty %0d main %0d barrier, near full %0d main %0d barrier",
+             main_low_take, barrier_low_take, main_high_take, barrier_high_take);
     if (errors == 0)
       $display(
           "PASS sbt_evq sbt_bq seed %0d: %0d main heads, %0d barrier heads, %0d clears",
