@@ -148,8 +148,8 @@ formal: $(FORMAL_ALL)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi queues funnel
-MUTANT_JOBS ?= 4
+MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder
+MUTANT_JOBS ?= 6
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE)

@@ -1,3 +1,4 @@
 include formal/fifo/fifo.mk
 include formal/funnel/funnel.mk
 include formal/axi/axi.mk
+include formal/eqy/eqy.mk

@@ -4,13 +4,15 @@ import csv
 import glob
 import hashlib
 import io
+import itertools
 import os
+import queue
 import re
 import shutil
 import signal
-import concurrent.futures
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
@@ -424,13 +426,18 @@ def make_copy(copy_dir, row=None, line=None):
     if row is None:
         return
     path = os.path.join(copy_dir, row["file"])
+    text = mutated_text(path, row, line)
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def mutated_text(path, row, line):
     with open(path) as handle:
         lines = handle.read().split("\n")
     original = lines[line - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[line - 1] = indent + row["new"] if row["new"] else ""
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+    return "\n".join(lines)
 
 
 BUILD_ERROR = re.compile(
@@ -487,18 +494,15 @@ def command_run(args):
         code, timed_out, elapsed, _ = run_test(copy_dir, test, args.baseline_timeout, log_path)
         if not args.keep:
             shutil.rmtree(copy_dir)
-        return test, code, timed_out, elapsed, log_path
-
-    tests = sorted({row["test"] for row in selected})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, code, timed_out, elapsed, log_path in pool.map(baseline, tests):
-            if code != 0:
-                print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
-                                                           os.path.relpath(log_path, ROOT)))
-                failed_baseline.add(test)
-            else:
-                budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
-                print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]))
+        if code != 0:
+            failed_baseline.add(test)
+            print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
+                                                       os.path.relpath(log_path, ROOT)), flush=True)
+        else:
+            budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
+            print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]),
+                  flush=True)
+        return elapsed
 
     def mutant(row):
         line = locate(row, ROOT)
@@ -522,14 +526,65 @@ def command_run(args):
                 status = "killed"
             if not args.keep:
                 shutil.rmtree(copy_dir)
-        return row, line, status, time.time() - start
+        elapsed = time.time() - start
+        print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
+                                                        elapsed, row["file"], line or row["line"]), flush=True)
+        return row, line, status, elapsed
 
+    # One pool runs both kinds of job. The mutants of a test are queued as
+    # soon as its unchanged run passes, the slowest test first, so a long
+    # baseline does not hold back the mutants of the quick ones.
+    tests = sorted({row["test"] for row in selected}, key=lambda test: (not test.startswith("tb"), test))
+    ready = queue.PriorityQueue()
+    lock = threading.Lock()
+    order = itertools.count()
+    pending = [0]
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, line, status, elapsed in pool.map(mutant, selected):
-            results.append((row, line, status, elapsed))
-            print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
-                                                            elapsed, row["file"], line or row["line"]))
+
+    def put(priority, job):
+        with lock:
+            pending[0] += 1
+        ready.put((priority, next(order), job))
+
+    def worker():
+        while True:
+            _, _, job = ready.get()
+            if job is None:
+                return
+            kind, item = job
+            try:
+                if kind == "baseline":
+                    elapsed = baseline(item)
+                    for row in selected:
+                        if row["test"] == item:
+                            put(-elapsed, ("mutant", row))
+                else:
+                    outcome = mutant(item)
+                    with lock:
+                        results.append(outcome)
+            except Exception as error:
+                print("%s %s: %s" % (kind, item if kind == "baseline" else item["id"], error), flush=True)
+                if kind == "baseline":
+                    failed_baseline.add(item)
+                else:
+                    with lock:
+                        results.append((item, None, "error", 0.0))
+            with lock:
+                pending[0] -= 1
+                finished = pending[0] == 0
+            if finished:
+                for _ in range(args.jobs):
+                    ready.put((float("inf"), next(order), None))
+
+    for rank, test in enumerate(tests):
+        put(-1e9 + rank, ("baseline", test))
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    position = {row["id"]: index for index, row in enumerate(selected)}
+    results.sort(key=lambda outcome: position[outcome[0]["id"]])
 
     with open(os.path.join(work, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
@@ -599,6 +654,22 @@ def command_prune(args):
     return 0
 
 
+def command_apply(args):
+    rows = [row for row in read_table(os.path.join(ROOT, args.table)) if row["id"] == args.id]
+    if not rows:
+        sys.exit("apply: no row %s in %s" % (args.id, args.table))
+    row = rows[0]
+    line = locate(row, ROOT)
+    if line is None:
+        sys.exit("apply: the line of %s is gone from %s" % (row["id"], row["file"]))
+    os.makedirs(args.out, exist_ok=True)
+    target = os.path.join(args.out, os.path.basename(row["file"]))
+    with open(target, "w") as handle:
+        handle.write(mutated_text(os.path.join(ROOT, row["file"]), row, line))
+    print("apply: %s at %s:%d written to %s" % (row["id"], row["file"], line, target))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="One-line RTL fault table and runner.")
     common = argparse.ArgumentParser(add_help=False)
@@ -623,11 +694,16 @@ def main():
     run.add_argument("--baseline-timeout", type=float, default=1800.0)
     run.add_argument("--jobs", type=int, default=1, help="mutants run side by side")
 
+    apply = commands.add_parser("apply", parents=[common], help="write the mutated file of one row")
+    apply.add_argument("--id", required=True)
+    apply.add_argument("--out", required=True, help="folder that takes the mutated file")
+
     commands.add_parser("check", parents=[common], help="check that every row still applies")
     commands.add_parser("prune", parents=[common], help="drop rows that do not build or whose line is gone")
 
     args = parser.parse_args()
-    handler = {"draw": command_draw, "run": command_run, "check": command_check, "prune": command_prune}
+    handler = {"draw": command_draw, "run": command_run, "apply": command_apply, "check": command_check,
+               "prune": command_prune}
     return handler[args.command](args)
 
 

@@ -152,6 +152,7 @@ module tb_sbt_former;
   int unsigned errors;
   int unsigned packets_sent;
   int unsigned kind_seen[16];
+  int unsigned maps_at_bmap[33];  // full MAP packets by BMAP
   int unsigned aligned_seen;
   int unsigned longest_traps;
   int unsigned later_maps;
@@ -208,6 +209,7 @@ module tb_sbt_former;
     packet.push_back({bits[3:0], 4'h1});
     for (int i = 0; i < extra; i++) packet.push_back(upper[i*8+:8]);
     put_packet(packet, 1'b0);
+    maps_at_bmap[bmap]++;
   endfunction
 
   function automatic void put_pmap(input logic [31:0] bits, input int count);
@@ -591,6 +593,17 @@ module tb_sbt_former;
     build_entry(lanes, 1'b0, 100, 1'b0);
   endfunction
 
+  // Four map bits and no barrier, so maps fill at the largest BMAP too
+  function automatic void fill_entry();
+    lane_t lanes[4];
+    for (int l = 0; l < 4; l++) begin
+      lanes[l] = random_lane(0);
+      lanes[l].present = 1'b1;
+      lanes[l].bit_en = 1'b1;
+    end
+    build_entry(lanes, 1'b0, 20, 1'b0);
+  endfunction
+
   // Short packets only: maps and cache hits, for the throughput figure
   function automatic void short_entry();
     lane_t lanes[4];
@@ -873,6 +886,14 @@ module tb_sbt_former;
       end
     end
 
+    // Full maps at every listed BMAP. Barriers in the random traffic close
+    // most maps early above BMAP 16, which hides the length steps there.
+    foreach (bmap_list[i]) begin
+      set_config(va_list[(i+seed)%4], bmap_list[i]);
+      for (int n = 0; n < 60; n++) fill_entry();
+      run_phase((i % 2 != 0) ? 60 : 100, 10);
+    end
+
     // Barrier-heavy traffic at the widest sizes
     set_config(64, 1);
     for (int n = 0; n < 400; n++) random_entry(60, 30);
@@ -971,6 +992,12 @@ module tb_sbt_former;
         "packets by type: MAP %0d PMAP %0d ADDR %0d JTC %0d SYNC %0d TRAP %0d OVF %0d STOP %0d JCOUNT %0d",
         kind_seen[1], kind_seen[2], kind_seen[3], kind_seen[4], kind_seen[5], kind_seen[6],
         kind_seen[7], kind_seen[8], kind_seen[9]);
+    foreach (bmap_list[i]) begin
+      if (maps_at_bmap[bmap_list[i]] == 0) begin
+        $error("no full map at BMAP %0d", bmap_list[i]);
+        errors++;
+      end
+    end
     for (int k = 1; k <= 9; k++) begin
       if (kind_seen[k] == 0) begin
         $error("no packet of type %0d was sent", k);

@@ -57,6 +57,9 @@ module tb_sbt_ras;
   int unsigned seen_two_pops;
   int unsigned seen_swaps;
   int unsigned seen_group_clears;
+  int unsigned seen_reset_pops[2];  // empty pops before any push, after a fabric or core reset
+  int unsigned seen_clear_pops;  // empty pops after a sync emptied the stack in the same group
+  int fresh_reset;  // reset whose empty stack no push or clear has touched yet, or -1
   int unsigned seen_deep_pops[MaxDepth+1];  // pops that emptied a full stack, by depth
 
   function automatic void fail(input string what);
@@ -67,14 +70,18 @@ module tb_sbt_ras;
   task automatic walk_group();
     int pops = 0;
     int written = 0;  // pushes earlier in this group
+    bit emptied = 1'b0;  // a sync in this group emptied a filled stack
     next_full   = '0;
     next_popped = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (clear_s3[lane]) begin
         if (lane != 0 && stack.size() != 0) seen_group_clears++;
+        if (stack.size() != 0) emptied = 1'b1;
         stack.delete();
+        fresh_reset = -1;
       end
       if (pop_s3[lane]) pops++;
+      if (pop_s3[lane] && depth != 0 && fresh_reset >= 0) seen_reset_pops[fresh_reset]++;
       if (pop_s3[lane] && depth != 0) begin
         if (stack.size() != 0) begin
           if (stack.size() == int'(depth) && depth > 1) seen_deep_pops[depth]++;
@@ -83,12 +90,14 @@ module tb_sbt_ras;
           if (written != 0) seen_forwards++;
         end else begin
           seen_empty_pops++;
+          if (emptied) seen_clear_pops++;
         end
       end
       if (push_s3[lane] && depth != 0) begin
         if (pop_s3[lane]) seen_swaps++;
         stack.push_back(fall_s3[lane*64+:64]);
         written++;
+        fresh_reset = -1;
         if (stack.size() > int'(depth)) begin
           void'(stack.pop_front());
           seen_overwrites++;
@@ -104,6 +113,7 @@ module tb_sbt_ras;
   always @(posedge clk_core) begin
     if (!rst_core_n) begin
       stack.delete();
+      fresh_reset = 1;
       ref_full_s4 <= '0;
       ref_full_s5 <= '0;
       ref_hit_s5  <= '0;
@@ -120,6 +130,7 @@ module tb_sbt_ras;
       end
       if (fabric_reset) begin
         stack.delete();
+        fresh_reset = 0;
         ref_full_s4 <= '0;
         ref_full_s5 <= '0;
         ref_hit_s5  <= '0;
@@ -209,12 +220,23 @@ module tb_sbt_ras;
     end
   endtask
 
+  // Groups of pops with no push and no sync, so the stack must stay empty
+  task automatic pop_only(input int groups);
+    repeat (groups) begin
+      step();
+      clear_s3 = '0;
+      push_s3  = '0;
+      pop_s3   = 4'b1010;
+    end
+  endtask
+
   int unsigned seed;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     stamp = 0;
+    fresh_reset = -1;
     push_percent = 0;
     pop_percent = 0;
     swap_percent = 0;
@@ -245,16 +267,36 @@ module tb_sbt_ras;
       for (int d = 0; d <= MaxDepth; d++) session(d, 1500);
     end
 
-    // Fabric reset and core reset in mid-traffic
+    // A sync in lane 1 ahead of a pop in lane 2, with the stack filled
+    session(32, 100);
+    repeat (8) begin
+      step();
+      clear_s3 = '0;
+      push_s3  = '1;
+      pop_s3   = '0;
+    end
+    step();
+    clear_s3 = 4'b0010;
+    push_s3  = '0;
+    pop_s3   = 4'b0101;
+    pop_only(2);
+
+    // Fabric reset and core reset in mid-traffic. The first groups after
+    // each reset pop without a sync, so they see the count the reset left.
     session(32, 300);
     @(negedge clk_core);
     fabric_reset = 1'b1;
     drive_group();
+    pop_only(3);
     session(32, 300);
     @(negedge clk_core);
     rst_core_n = 1'b0;
+    clear_s3   = '0;
+    push_s3    = '0;
+    pop_s3     = '0;
     @(negedge clk_core);
     rst_core_n = 1'b1;
+    pop_only(3);
     session(16, 300);
     repeat (4) step();
     finish();
@@ -268,6 +310,9 @@ module tb_sbt_ras;
     if (seen_two_pops == 0) fail("no group with two pops");
     if (seen_swaps == 0) fail("no swap");
     if (seen_group_clears == 0) fail("no sync inside a group");
+    if (seen_clear_pops == 0) fail("no pop after a sync inside a group");
+    if (seen_reset_pops[0] == 0) fail("no pop after a fabric reset");
+    if (seen_reset_pops[1] == 0) fail("no pop after a core reset");
     for (int d = 2; d <= MaxDepth; d++) begin
       if (seen_deep_pops[d] == 0) fail($sformatf("stack of depth %0d never popped from full", d));
     end

@@ -1,0 +1,29 @@
+FORMAL_EQY_DIR := $(BUILD_DIR)/formal/eqy
+FORMAL_EQY_JOBS ?= 2
+FORMAL_EQY_JTC := hit index
+FORMAL_EQY_JTC_SRC := formal/eqy/sbt_jtc_view.sv rtl/encoder/sbt_jtc.v rtl/include/sbt_defs.vh \
+  rtl/include/sbt_be_defs.vh dv/mutants/mutants.csv scripts/mutants.py
+
+FORMAL_TARGETS += formal-eqy
+
+.PHONY: formal-eqy $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC))
+
+formal-eqy: $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC))
+
+# Gold is the checked-out cache, gate the copy with row M048 applied. eqy
+# exits non-zero unless every partition is proved, so an unproved or
+# undecided partition fails the target.
+$(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC)): formal-eqy-m048-%: formal/eqy/sbt_jtc_%.eqy \
+  $(FORMAL_EQY_JTC_SRC)
+	@rm -rf $(FORMAL_EQY_DIR)/m048_$*
+	@mkdir -p $(FORMAL_EQY_DIR)/m048_$*/gold
+	@cp rtl/encoder/sbt_jtc.v $(FORMAL_EQY_DIR)/m048_$*/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M048 --out $(FORMAL_EQY_DIR)/m048_$*/gate > /dev/null
+	@cp -r rtl/include $(FORMAL_EQY_DIR)/m048_$*/include
+	@cp formal/eqy/sbt_jtc_view.sv formal/eqy/sbt_jtc_$*.eqy $(FORMAL_EQY_DIR)/m048_$*/
+	@start=$$(date +%s); \
+	cd $(FORMAL_EQY_DIR)/m048_$* && eqy -f -j $(FORMAL_EQY_JOBS) sbt_jtc_$*.eqy > eqy.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-eqy m048 $*: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'Failed|DONE' eqy.log | tail -8; fi; \
+	exit $$status
