@@ -194,8 +194,8 @@ format-check:
 
 # UNIT SIZES
 # A quick generic count of each encoder unit, synthesized as its own top
-# with the macros as blackboxes. make synth-encoder gives the ASAP7 figure,
-# which is roughly twice this count.
+# with the macros as blackboxes. make synth-encoder gives the ASAP7 figure
+# of each unit, which is roughly twice this count.
 CELL_DIR := $(BUILD_DIR)/cells
 CELL_LIST := rtl/sbt_encoder.f
 CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_evq sbt_bq sbt_frontend \
@@ -225,21 +225,46 @@ flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: no Makefile in FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
 
 SYN_DIR := $(BUILD_DIR)/syn
+SYN_LOGS := $(SYN_DIR)/logs/asap7/sbt
 FLOW_CHECK = rm -f $(SYN_DIR)/$(1)_$(2).txt; \
   $(FLOW_MAKE) SBT_UNIT=$(1) SBT_STAGE=$(2) SBT_REPORT=$(abspath $(SYN_DIR)/$(1)_$(2).txt) \
   run RUN_SCRIPT=$(abspath syn/check.tcl) > $(SYN_DIR)/$(1)_$(2).log 2>&1; \
-  status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || tail -20 $(SYN_DIR)/$(1)_$(2).log; exit $$status
+  status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || { tail -20 $(SYN_DIR)/$(1)_$(2).log; status=1; }; \
+  exit $$status
 
+# Wall time and peak memory of each flow step, from the flow's own logs.
+FLOW_TIMES = for log in $(addprefix $(SYN_LOGS)/,$(1)); do \
+  printf '%-40s %s\n' "$${log\#$(SYN_LOGS)/}" "$$(grep -h '^Elapsed time' $$log | tail -1)"; done
+
+# The encoder is mapped once, flattened, and the shell is the block with
+# sbt_encoder as a blackbox. OpenROAD cannot link the shell alone, so it
+# stops at its netlist, and top links the two netlists into the full-size
+# design, which is timed with all eight encoders in place.
 synth: flow-home
+	$(FLOW_MAKE) SBT_UNIT=encoder_flat synth
+	$(FLOW_MAKE) SBT_UNIT=shell $(abspath $(SYN_DIR)/results/asap7/sbt/shell/1_2_yosys.v)
 	$(FLOW_MAKE) SBT_UNIT=top synth
-	$(call FLOW_CHECK,top,synth)
+	@$(call FLOW_TIMES,encoder_flat/1_*.log shell/1_?_*.log top/1_*.log)
+	@$(call FLOW_CHECK,top,synth)
 
-# One layout unit alone, for a quicker timing figure than the full size.
+# The encoder's unit sizes come from the netlist with its units kept and
+# its timing from the flattened one.
+synth-encoder: flow-home
+	$(FLOW_MAKE) SBT_UNIT=encoder synth
+	$(FLOW_MAKE) SBT_UNIT=encoder_flat synth
+	@$(call FLOW_TIMES,encoder/1_*.log encoder_flat/1_*.log)
+	@($(call FLOW_CHECK,encoder,synth)); sizes=$$?; \
+	  ($(call FLOW_CHECK,encoder_flat,synth)) && exit $$sizes
+
+# One unit alone, for a quicker timing figure than the full size.
 synth-%: flow-home
 	$(FLOW_MAKE) SBT_UNIT=$* synth
-	$(call FLOW_CHECK,$*,synth)
+	@$(call FLOW_TIMES,$*/1_*.log)
+	@$(call FLOW_CHECK,$*,synth)
 
-PNR_UNITS := encoder fabric
+# The encoder is laid out flattened, from the netlist that make synth
+# times, because the kept unit boundaries lengthen its paths.
+PNR_UNITS := encoder_flat fabric
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 

@@ -163,6 +163,17 @@ macro takes at most one write a cycle. Both queues present their head
 registered from the macros (show-ahead), so an entry can be read two
 cycles after it was written, and a pop takes effect at the clock edge.
 
+A pop never reaches a macro pin, because the read address and read enable
+come from registered state only. While the head is valid, the macros read
+the entry after it in every cycle, whether or not the head is taken, and
+otherwise they read the head's own row. In the cycle after a take, and
+while the head is not yet valid, the head comes straight from the macro
+output. The main queue keeps a flop copy of its head for the cycles in
+which it stays, because by then its macros hold the next entry. The
+barrier queue needs no copy, since the next payload always sits in
+another bank and the bank holding the head is not read again until the
+head moves.
+
 =============  ====  =====  =================================================
 port           dir   width  description
 =============  ====  =====  =================================================
@@ -224,3 +235,52 @@ former_ready     out   1      the former takes a pass this cycle
 The former keeps its map state across the passes of one entry and writes
 at most three packets a cycle, one of them at most a barrier, in beats of
 up to 16 bytes to the packer.
+
+Synthesis
+---------
+
+``make synth-encoder`` maps one encoder with the OpenROAD flow and keeps
+the front end, the back end and each of their units as modules of their
+own, so the check prints an ASAP7 count for every unit beside its budget.
+A unit's row counts only its own logic, the queues share one row, and the
+RAM macros are counted apart and left out of the budgets. The flow's
+slang front end names every module after its instance path, so a hook
+that runs before synthesis gives each kept unit its RTL name back.
+
+We keep the boundaries with ``SYNTH_KEEP_MODULES`` and leave
+``SYNTH_HIERARCHICAL`` off, because the hierarchical script would also
+keep every other module above the platform's minimum size. ABC cannot
+optimize across a kept boundary, so the kept netlist is larger and has
+paths that the flattened one does not (sync control into the return
+stack, for example). Its slacks are printed for reference only.
+``make synth-encoder`` therefore also maps the same encoder flattened (the
+``encoder_flat`` variant) and judges the timing there, and that netlist is
+the one that ``make synth`` and ``make pnr`` use.
+
+``make synth`` builds the full-size block from three flow variants:
+
+============  ================================================  ============
+variant       design                                            step
+============  ================================================  ============
+encoder_flat  ``sbt_encoder``, flattened                        synthesis
+shell         ``sbt_top`` at 8 harts and 64 KB, with            synthesis,
+              ``sbt_encoder`` as a blackbox                     netlist only
+top           the two netlists joined                           link and
+                                                                timing
+============  ================================================  ============
+
+``sbt_encoder`` has no parameters, so one netlist serves all eight harts
+and the encoder is mapped once. slang gives the blackbox the localparams
+of its include files as parameters, which the OpenROAD netlist reader
+rejects, so the hook drops them after checking that every copy carries
+the same values. OpenROAD cannot link the shell alone, because it has no
+view of the encoder. The top variant links the whole block with all eight
+encoders and times it as one netlist. Its check prints the worst slacks
+twice, over every endpoint and over the endpoints outside the encoders,
+because the encoders' own paths would otherwise hide those of the fabric
+side. A missing netlist stops the run, and the check fails on a negative
+slack or a unit over budget.
+
+Before placement only the clock path groups are checked. The reset
+synchronizers drive every encoder flop without buffers at this stage, so
+the recovery and removal paths are left to the layout.

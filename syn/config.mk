@@ -1,31 +1,45 @@
 SBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # UNIT SELECTION
-# top is the full-size block for make synth. encoder and fabric are the
-# layout units of make pnr, both taken from the two-hart build.
+# encoder is one hart's encoder with its units kept as modules, for the
+# size of each unit. encoder_flat is the same encoder flattened, for its
+# timing, because ABC cannot optimize across a kept boundary. shell is the
+# full-size block with sbt_encoder as a blackbox, and top joins the
+# encoder_flat and shell netlists into the full-size design for make synth.
+# fabric is the layout unit of make pnr beside encoder_flat, taken from
+# the two-hart build.
 export SBT_UNIT ?= top
 SBT_FABRIC_TOP ?= sbt_fabric
+SBT_ENCODER_UNITS = sbt_frontend sbt_ingress sbt_filter sbt_sync sbt_sync_count sbt_ras sbt_bmap \
+  sbt_evq sbt_bq sbt_backend sbt_addr sbt_jtc sbt_former sbt_packer
 
-ifeq ($(SBT_UNIT),top)
-  export DESIGN_NAME = sbt_top
-  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
-  export VERILOG_TOP_PARAMS = NUM_HARTS 8 BUF_BYTES 65536
-  export CORE_UTILIZATION = 35
-  # One encoder alone maps to about 300,000 cells, so the eight copies are
-  # kept as one module and mapped once.
-  export SYNTH_HIERARCHICAL = 1
-  export SYNTH_MINIMUM_KEEP_SIZE = 20000
-else ifeq ($(SBT_UNIT),encoder)
+ifneq ($(filter encoder encoder_flat,$(SBT_UNIT)),)
   export DESIGN_NAME = sbt_encoder
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
   export CORE_UTILIZATION = 45
+  ifeq ($(SBT_UNIT),encoder)
+    export SYNTH_KEEP_MODULES = $(SBT_ENCODER_UNITS)
+  endif
+else ifeq ($(SBT_UNIT),shell)
+  export DESIGN_NAME = sbt_top
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
+  export VERILOG_TOP_PARAMS = NUM_HARTS 8 BUF_BYTES 65536
+  export SYNTH_BLACKBOXES = sbt_encoder
+else ifeq ($(SBT_UNIT),top)
+  # sbt_encoder has no parameters, so the encoder netlist is mapped once and
+  # the shell instantiates it eight times.
+  export DESIGN_NAME = sbt_top
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
+  export VERILOG_TOP_PARAMS = NUM_HARTS 8 BUF_BYTES 65536
+  export SYNTH_NETLIST_FILES = $(foreach unit,encoder_flat shell,$(WORK_HOME)/results/asap7/sbt/$(unit)/1_2_yosys.v)
+  $(foreach netlist,$(SYNTH_NETLIST_FILES),$(if $(wildcard $(netlist)),,$(error $(netlist) is missing)))
 else ifeq ($(SBT_UNIT),fabric)
   export DESIGN_NAME = $(SBT_FABRIC_TOP)
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
   export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
   export CORE_UTILIZATION = 30
 else
-  $(error SBT_UNIT must be top, encoder or fabric)
+  $(error SBT_UNIT must be encoder, encoder_flat, shell, top or fabric)
 endif
 
 export PLATFORM = asap7
@@ -42,6 +56,7 @@ export SDC_FILE = $(SBT_ROOT)/syn/constraint.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(SBT_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 # MACROS

@@ -73,12 +73,12 @@ if {$has_fabric} {
 # At the top level both resets are asserted asynchronously and released
 # through reset synchronizers, so their port paths are not timed. The
 # encoder unit takes its reset from such a synchronizer, so there it stays
-# timed like any other input.
+# timed like any other input, flattened or not.
 set reset_ports [get_ports -quiet {rst_core_n rst_fabric_n}]
 set unit_name ""
 if {[info exists ::env(SBT_UNIT)]} {
   set unit_name $::env(SBT_UNIT)
 }
-if {[llength $reset_ports] && $unit_name ne "encoder"} {
+if {[llength $reset_ports] && ![string match "encoder*" $unit_name]} {
   set_false_path -from $reset_ports
 }
