@@ -493,8 +493,11 @@ that and every earlier response were OKAY. On SLVERR or DECERR the writer
 issues no further bursts, completes the W beats of bursts already issued,
 collects every response, records the address of the first failing burst
 in ERR_ADDR, sets ERR and stops. A decoder of a wrapped buffer after an
-error starts at the first segment at or after SINK_IPTR and ends at
-SINK_WPTR. A disable with bursts outstanding completes them before FLUSH
+error starts at the first segment at or after SINK_IPTR and ends with the
+last whole segment at or before SINK_WPTR. A segment is two bursts, so
+SINK_WPTR can stop inside one. When SINK_IPTR equals SINK_WPTR after an
+error, every burst of the buffer was in flight and nothing is readable.
+A disable with bursts outstanding completes them before FLUSH
 reads 0. WRAPPED is set when SINK_IPTR returns to 0. With WRAP clear,
 SINK_WPTR and SINK_IPTR read SINK_SIZE once FULL is set. ERR_ADDR is
 cleared at a session start. WVALID of a burst may rise before AWREADY, and
@@ -534,14 +537,19 @@ domain leaving reset.
 
 Until both sides of a hart's crossing are up, which takes about 20 core
 cycles at the nominal clocks, its FIFO reports no free space and its
-encoder sees its enable low. STATUS.IDLE can read 0 for a few cycles after
-a fabric reset. The reset handshake of the FIFOs holds for a ``clk_fabric``
+encoder sees its enable low. STATUS.IDLE can read 0 after a fabric reset,
+for at most 32 core cycles and 4 fabric cycles after the fabric domain has
+left reset. The reset handshake of the FIFOs holds for a ``clk_fabric``
 to ``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal
 clocks). That range rests on an argument over the synchronizer and hold
-count delays. The FIFO proof, which is bounded, checks ratios from 0.5 to 2
-with the phase and every half period free. An APB transfer whose setup phase
-falls while the fabric domain is leaving reset waits with PREADY low and
-then completes normally.
+count delays. The FIFO proof is unbounded and covers ratios from 0.5 to 2 at
+any phase, with either reset asserted at any time and any synchronizer bit
+free to take a new value one cycle late. The top-level reset tests run at
+both ends of the range as well as at the nominal clocks, with ``clk_core``
+at 500 MHz and ``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz
+for 2.5, and each holds the restart to the 32 core cycles above. An APB
+transfer whose setup phase falls while the fabric domain is leaving reset
+waits with PREADY low and then completes normally.
 
 Requests that meet
 ------------------

@@ -7,26 +7,62 @@ module sbt_enc_fifo_sva #(
     input logic             rst_core_n,
     input logic             clk_fabric,
     input logic             rst_fabric_n,
+    input logic             fabric_reset,
     input logic             fifo_wr_valid,
+    input logic [     63:0] fifo_wr_data,
+    input logic             fifo_wr_entry,
+    input logic             enc_idle,
     input logic [      7:0] fifo_free,
+    input logic             wr_accept,
     input logic             wr_active,
     input logic             wr_peer_up,
     input logic [PTR_W-1:0] wr_ptr,
     input logic [PTR_W-1:0] wr_gray,
     input logic [PTR_W-1:0] wr_rd_ptr,
+    input logic [PTR_W-1:0] wr_rd_sync,
+    input logic [PTR_W-1:0] wr_rd_meta,
+    input logic [      7:0] wr_free,
     input logic             rd_active,
     input logic             rd_peer_up,
     input logic [PTR_W-1:0] rd_ptr,
     input logic [PTR_W-1:0] rd_gray,
     input logic [PTR_W-1:0] rd_wr_ptr,
+    input logic [PTR_W-1:0] rd_wr_sync,
+    input logic [PTR_W-1:0] rd_wr_meta,
+    input logic [     63:0] ram_head,
     input logic [      2:0] stage_words,
     input logic [      1:0] stage_count,
+    input logic             fifo_enable,
     input logic             frame_valid,
     input logic             frame_ready,
     input logic [    127:0] frame_data,
     input logic             frame_entry,
     input logic             fifo_done
 );
+
+  localparam int LOG_W = PTR_W + 2;
+  localparam int LOG_WORDS = 1 << LOG_W;
+  localparam int EPOCHS = 16;
+  localparam int EPOCH_SEARCH = 8;
+
+  // Checks of the reset state wait for the first clock edge in reset, because
+  // the flops start at random values and a reset that is low from time zero
+  // gives them no falling edge.
+  bit core_started;
+  bit fabric_started;
+
+  initial begin
+    core_started   = 1'b0;
+    fabric_started = 1'b0;
+  end
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) core_started <= 1'b1;
+  end
+
+  always @(posedge clk_fabric) begin
+    if (!rst_fabric_n) fabric_started <= 1'b1;
+  end
 
   // WRITE SIDE
   // The encoder writes only into space that fifo_free reported.
@@ -37,8 +73,20 @@ module sbt_enc_fifo_sva #(
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       wr_active |-> PTR_W'(wr_ptr - wr_rd_ptr) <= PTR_W'(DEPTH));
 
+  a_wr_free_within_depth :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_active |-> 9'(wr_free) + 9'(PTR_W'(wr_ptr - wr_rd_ptr)) <= 9'(DEPTH));
+
   a_free_bound :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) fifo_free <= 8'(DEPTH));
+
+  a_free_zero_restart :
+  assert property (@(posedge clk_core) core_started && (!rst_core_n || fabric_reset) |->
+      fifo_free == 0);
+
+  a_wr_gray_code :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_gray == (wr_ptr ^ (wr_ptr >> 1)));
 
   a_wr_gray_step :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) wr_peer_up && $past(
@@ -52,6 +100,10 @@ module sbt_enc_fifo_sva #(
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
       rd_active |-> PTR_W'(rd_wr_ptr - rd_ptr) <= PTR_W'(DEPTH));
 
+  a_rd_gray_code :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      rd_gray == (rd_ptr ^ (rd_ptr >> 1)));
+
   a_rd_gray_step :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) rd_peer_up && $past(
       rd_peer_up
@@ -62,6 +114,42 @@ module sbt_enc_fifo_sva #(
   a_stage_bound :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
       stage_words <= 3'd4 && stage_count <= 2'd2 && stage_words >= {stage_count, 1'b0});
+
+  a_no_frame_in_reset :
+  assert property (@(posedge clk_fabric) fabric_started && !rst_fabric_n |-> !frame_valid);
+
+  // Both halves up, so both pointers belong to one session.
+  a_occupancy :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      wr_active && rd_active |-> PTR_W'(wr_ptr - rd_ptr) <= PTR_W'(DEPTH));
+
+  // While both halves are up, every synchronized pointer is a past value of
+  // its source, so the pointers stay ordered around the ring. Each distance
+  // is taken from the pointer furthest behind.
+  function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
+    for (int bit_index = 0; bit_index < PTR_W; bit_index++) begin
+      gray_to_bin[bit_index] = ^(gray >> bit_index);
+    end
+  endfunction
+
+  wire [PTR_W-1:0] rd_wr_sync_ahead = gray_to_bin(rd_wr_sync) - rd_ptr;
+  wire [PTR_W-1:0] rd_wr_meta_ahead = gray_to_bin(rd_wr_meta) - rd_ptr;
+  wire [PTR_W-1:0] rd_wr_ptr_ahead = rd_wr_ptr - rd_ptr;
+  wire [PTR_W-1:0] rd_wr_source_ahead = wr_ptr - rd_ptr;
+  wire [PTR_W-1:0] wr_rd_sync_ahead = gray_to_bin(wr_rd_sync) - wr_rd_ptr;
+  wire [PTR_W-1:0] wr_rd_meta_ahead = gray_to_bin(wr_rd_meta) - wr_rd_ptr;
+  wire [PTR_W-1:0] wr_rd_source_ahead = rd_ptr - wr_rd_ptr;
+  wire [PTR_W-1:0] wr_ptr_ahead = wr_ptr - wr_rd_ptr;
+
+  a_rd_view_ordered :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      wr_active && rd_active |-> rd_wr_ptr_ahead <= rd_wr_sync_ahead &&
+      rd_wr_sync_ahead <= rd_wr_meta_ahead && rd_wr_meta_ahead <= rd_wr_source_ahead);
+
+  a_wr_view_ordered :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_active && rd_active |-> wr_rd_sync_ahead <= wr_rd_meta_ahead &&
+      wr_rd_meta_ahead <= wr_rd_source_ahead && wr_rd_source_ahead <= wr_ptr_ahead);
 
   // A frame stays offered, unchanged, until it is taken or the core side
   // goes down.
@@ -74,9 +162,154 @@ module sbt_enc_fifo_sva #(
       frame_entry
   )));
 
+  // WORD LOG
+  // Every accepted word is logged with its epoch. An epoch starts at each
+  // restart of the write side, which is a core reset or a fabric reset seen
+  // through the handshake.
+  wire         writer_restart = !rst_core_n || fabric_reset;
+  logic [64:0] word_log                                     [LOG_WORDS];
+  int          word_epoch                                   [LOG_WORDS];
+  int          epoch_first                                  [   EPOCHS];
+  int          epoch_number                                 [   EPOCHS];
+  int          write_count;
+  int          write_epoch;
+  int          epoch_words;
+  int          epoch_floor;
+  bit          writer_owes_restart;
+
+  initial begin
+    write_count = 0;
+    write_epoch = 0;
+    epoch_words = 0;
+    epoch_floor = 0;
+    writer_owes_restart = 1'b0;
+  end
+
+  always @(posedge writer_restart) begin
+    write_epoch <= write_epoch + 1;
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      epoch_words <= 0;
+    end else if (fabric_reset) begin
+      epoch_words <= 0;
+    end else if (wr_accept) begin
+      word_log[write_count%LOG_WORDS]   <= {fifo_wr_entry, fifo_wr_data};
+      word_epoch[write_count%LOG_WORDS] <= write_epoch;
+      if (epoch_words == 0) begin
+        epoch_first[write_epoch%EPOCHS]  <= write_count;
+        epoch_number[write_epoch%EPOCHS] <= write_epoch;
+      end
+      write_count <= write_count + 1;
+      epoch_words <= epoch_words + 1;
+    end
+  end
+
+  // Words of the epoch open when the fabric side goes down never come out.
+  always @(negedge rst_fabric_n) begin
+    epoch_floor <= writer_restart ? write_epoch : write_epoch + 1;
+  end
+
+  always @(negedge rst_fabric_n or posedge writer_restart) begin
+    writer_owes_restart <= !writer_restart;
+  end
+
+  a_epoch_count :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) PTR_W'(epoch_words) == wr_ptr);
+
+  // The word at the read pointer is the oldest one the reader still owes.
+  a_ram_head :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      wr_active && rd_active && wr_ptr != rd_ptr |->
+      ram_head == word_log[(write_count-int'(PTR_W'(wr_ptr - rd_ptr)))%LOG_WORDS][63:0]);
+
+  // FRAME ORDER
+  // A frame is two consecutive words of one epoch, from an even word of it,
+  // with the entry flag of the first. Within an epoch frames come in order
+  // with nothing lost or repeated. The rest of an epoch can be lost at a
+  // restart, and a newer epoch then starts at its first word.
+  int   read_next;
+  int   read_epoch;
+  logic frame_continues;
+  logic frame_starts_epoch;
+  int   frame_first;
+
+  initial begin
+    read_next  = 0;
+    read_epoch = -1;
+  end
+
+  function automatic logic frame_at(int first);
+    logic [64:0] low_word;
+    logic [63:0] high_word;
+    low_word  = word_log[first%LOG_WORDS];
+    high_word = word_log[(first+1)%LOG_WORDS][63:0];
+    return first + 1 < write_count && word_epoch[first%LOG_WORDS] == word_epoch[(first+1)%LOG_WORDS]
+        && low_word[63:0] == frame_data[63:0] && high_word == frame_data[127:64]
+        && low_word[64] == frame_entry;
+  endfunction
+
+  always_comb begin
+    frame_continues = read_epoch >= 0 && read_next < write_count &&
+        word_epoch[read_next%LOG_WORDS] == read_epoch && read_epoch >= epoch_floor &&
+        frame_at(read_next);
+    frame_starts_epoch = 1'b0;
+    frame_first = read_next;
+    for (int back = 0; back < EPOCH_SEARCH; back++) begin
+      int epoch;
+      epoch = write_epoch - back;
+      if (!frame_starts_epoch && epoch >= 0 && epoch > read_epoch && epoch >= epoch_floor &&
+          epoch_number[epoch%EPOCHS] == epoch && frame_at(
+              epoch_first[epoch%EPOCHS]
+          )) begin
+        frame_starts_epoch = 1'b1;
+        frame_first = epoch_first[epoch%EPOCHS];
+      end
+    end
+  end
+
+  always @(posedge clk_fabric) begin
+    if (rst_fabric_n && frame_valid && frame_ready) begin
+      if (frame_continues) begin
+        read_next <= read_next + 2;
+      end else if (frame_starts_epoch) begin
+        read_next  <= frame_first + 2;
+        read_epoch <= word_epoch[frame_first%LOG_WORDS];
+      end
+    end
+  end
+
+  a_frame_order :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      frame_valid && frame_ready |-> frame_continues || frame_starts_epoch);
+
+  // DONE
+  // Done never comes ahead of data, so nothing follows a done until the
+  // next enable. A writer that has not yet seen a fabric reset may still
+  // hold data, which it discards when it does.
+  logic done_seen;
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      done_seen <= 1'b0;
+    end else if (fifo_enable) begin
+      done_seen <= 1'b0;
+    end else if (fifo_done) begin
+      done_seen <= 1'b1;
+    end
+  end
+
   a_done_empty :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
       fifo_done && rd_active |-> !frame_valid);
+
+  a_done_no_frame :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) done_seen |-> !frame_valid);
+
+  a_done_idle :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      done_seen && !writer_restart && !writer_owes_restart |-> enc_idle);
 
 endmodule
 
@@ -228,20 +461,32 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .rst_core_n   (rst_core_n),
     .clk_fabric   (clk_fabric),
     .rst_fabric_n (rst_fabric_n),
+    .fabric_reset (fabric_reset),
     .fifo_wr_valid(fifo_wr_valid),
+    .fifo_wr_data (fifo_wr_data),
+    .fifo_wr_entry(fifo_wr_entry),
+    .enc_idle     (enc_idle),
     .fifo_free    (fifo_free),
+    .wr_accept    (sbt_fifo_wr_accept),
     .wr_active    (sbt_fifo_wr_active),
     .wr_peer_up   (sbt_fifo_wr_peer_up),
     .wr_ptr       (sbt_fifo_wr_ptr),
     .wr_gray      (sbt_fifo_wr_gray),
     .wr_rd_ptr    (sbt_fifo_wr_rd_ptr),
+    .wr_rd_sync   (sbt_fifo_wr_rd_gray),
+    .wr_rd_meta   (u_rd_ptr_sync.sync_meta),
+    .wr_free      (sbt_fifo_wr_free),
     .rd_active    (sbt_fifo_rd_active),
     .rd_peer_up   (sbt_fifo_rd_peer_up),
     .rd_ptr       (sbt_fifo_rd_ptr),
     .rd_gray      (sbt_fifo_rd_gray),
     .rd_wr_ptr    (sbt_fifo_rd_wr_ptr),
+    .rd_wr_sync   (sbt_fifo_rd_wr_gray),
+    .rd_wr_meta   (u_wr_ptr_sync.sync_meta),
+    .ram_head     (u_ram.u_macro.mem[sbt_fifo_rd_addr]),
     .stage_words  (sbt_fifo_stage_words),
     .stage_count  (sbt_fifo_stage_count),
+    .fifo_enable  (fifo_enable),
     .frame_valid  (frame_valid),
     .frame_ready  (frame_ready),
     .frame_data   (frame_data),

@@ -1,16 +1,17 @@
 FORMAL_FIFO_DIR := $(BUILD_DIR)/formal/fifo
-FORMAL_FIFO_TASKS := bmc cover
+FORMAL_FIFO_TASKS := prove cover
 FORMAL_FIFO_SRC := formal/fifo/sbt_fifo.sby formal/fifo/sbt_fifo_formal.sv \
-  formal/fifo/sbt_sync_cell_meta.v formal/fifo/fakeregfile_formal.v rtl/lib/sbt_reset_sync.v \
-  rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v \
-  rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh
+  formal/fifo/sbt_clock_enable_map.v formal/fifo/sbt_sync_cell_meta.v \
+  formal/fifo/fakeregfile_formal.v rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v \
+  rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v rtl/include/sbt_defs.vh \
+  rtl/include/sbt_fab_defs.vh
 
 .PHONY: formal-fifo $(addprefix formal-fifo-,$(FORMAL_FIFO_TASKS))
 
 formal-fifo: $(addprefix formal-fifo-,$(FORMAL_FIFO_TASKS))
 
-# sby exits non-zero unless the task ends in PASS, so a failed or timed-out
-# bound and an unreached cover both fail the target.
+# sby exits non-zero unless the task ends in PASS, so a failed or undecided
+# proof and an unreached cover both fail the target.
 $(addprefix formal-fifo-,$(FORMAL_FIFO_TASKS)): formal-fifo-%: $(FORMAL_FIFO_SRC)
 	@mkdir -p $(FORMAL_FIFO_DIR)
 	@start=$$(date +%s); \

@@ -1,29 +1,37 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-# A clock half period takes one or two steps, so 60 steps are 15 to 30
-# cycles of each clock. That covers start-up from reset, resets at any time
-# during it, the first frames and the first flush, but not a reset after
-# delivered data followed by a second delivery, which needs about 90 steps.
-bmc: mode bmc
-bmc: depth 60
+prove: mode prove
+prove: timeout 1800
 cover: mode cover
 cover: depth 60
-multiclock on
+# Traces are made by simulating each witness, which is much faster than
+# reading every signal back from the solver.
+vcd_sim on
 
 [engines]
-bmc: abc bmc3
+prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_verilog -formal sbt_sync_cell_meta.v fakeregfile_formal.v
-read_verilog -I . sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v
-read_verilog -formal -sv sbt_fifo_formal.sv
+# Every flop becomes a single-clock flop whose load enable is its clock net
+# (sbt_clock_enable_map.v), after memories are mapped to flops. The harness
+# drives the clock nets as enables.
+read_slang sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
+hierarchy -top sbt_fifo_formal
+proc
+flatten
+memory -nomap
+memory_map
+dffunmap
+techmap -map sbt_clock_enable_map.v t:$dff t:$adff t:$aldff
+simplemap t:$ff
 prep -top sbt_fifo_formal
 
 [files]
+sbt_clock_enable_map.v
 sbt_sync_cell_meta.v
 fakeregfile_formal.v
 sbt_fifo_formal.sv

@@ -1,20 +1,27 @@
 module sbt_fifo_formal (
-    input wire clk_core,
-    input wire clk_fabric,
+    input wire core_tick,
+    input wire fabric_tick,
     input wire rst_core_in_n,
     input wire rst_fabric_in_n,
     input wire env_produce,
     input wire env_write,
     input wire env_take,
-    input wire env_enable
+    input wire env_enable,
+    input wire env_mark
 );
 
   localparam ADDR_W = 2;
-  localparam EPOCH_W = 8;
-  localparam SEQ_W = 8;
-  localparam PAD_W = 64 - EPOCH_W - SEQ_W;
+  localparam PTR_W = ADDR_W + 1;
+  localparam TAG_W = 2;
+  localparam SEQ_W = 4;
+  localparam PAD_W = 64 - TAG_W - SEQ_W;
   localparam [7:0] DEPTH = 8'd4;
+  localparam [TAG_W-1:0] TAG_OLD = 2'd0;
+  localparam [TAG_W-1:0] TAG_WATCHED = 2'd1;
+  localparam [TAG_W-1:0] TAG_LATER = 2'd2;
 
+  wire         clk_core;
+  wire         clk_fabric;
   wire         rst_core_n;
   wire         rst_fabric_n;
   wire         hart_enable;
@@ -30,27 +37,40 @@ module sbt_fifo_formal (
   wire         frame_entry;
   wire [ 31:0] ovf_count;
 
-  // CLOCKS
-  // Each half period lasts one or two solver steps, so either clock can run
-  // up to twice as fast as the other.
-  reg          clk_core_q = 1'b0;
-  reg          clk_fabric_q = 1'b0;
-  reg  [  1:0] core_steps = 2'd0;
-  reg  [  1:0] fabric_steps = 2'd0;
+  // CLOCK ENABLES
+  // The proof script turns each clock net into a load enable, so the flops
+  // of a domain load on the steps where its clock is high and step_clock
+  // loads on every step. A step is an edge of either clock or both, and
+  // each clock ticks at least every second step, which allows any phase and
+  // any ratio from 0.5 to 2.
+  wire         step_clock = 1'b1;
+  reg          core_tick_q = 1'b1;
+  reg          fabric_tick_q = 1'b1;
 
-  always @($global_clock) begin
-    clk_core_q   <= clk_core;
-    clk_fabric_q <= clk_fabric;
-    core_steps   <= (clk_core == clk_core_q) ? core_steps + 2'd1 : 2'd0;
-    fabric_steps <= (clk_fabric == clk_fabric_q) ? fabric_steps + 2'd1 : 2'd0;
+  always @(posedge step_clock) begin
+    core_tick_q   <= core_tick;
+    fabric_tick_q <= fabric_tick;
   end
 
   always @(*) begin
-    if (core_steps == 2'd1) assume (clk_core != clk_core_q);
-    if (fabric_steps == 2'd1) assume (clk_fabric != clk_fabric_q);
+    assume (core_tick || core_tick_q);
+    assume (fabric_tick || fabric_tick_q);
+    assume (core_tick || fabric_tick);
   end
 
-  initial assume (!rst_core_in_n && !rst_fabric_in_n);
+  assign clk_core   = core_tick;
+  assign clk_fabric = fabric_tick;
+
+  // Both domains start in reset.
+  reg step_zero = 1'b1;
+
+  always @(posedge step_clock) begin
+    step_zero <= 1'b0;
+  end
+
+  always @(*) begin
+    if (step_zero) assume (!rst_core_in_n && !rst_fabric_in_n);
+  end
 
   // DESIGN
   sbt_reset_sync u_core_reset (
@@ -89,23 +109,30 @@ module sbt_fifo_formal (
       .ovf_count     (ovf_count)
   );
 
-  // WRITER EPOCHS
-  // An epoch starts whenever the writer restarts its stream, which is at a
-  // core reset or when it sees the fabric side go down.
+  // WATCHED EPOCH
+  // An epoch starts whenever the writer restarts its stream, at a core reset
+  // or when it sees the fabric side go down. The solver picks the mark, and
+  // the first epoch to start at or after it is watched. Words carry the tag
+  // of their epoch (before, watched, later), so one proof covers every epoch.
   wire writer_restart = !rst_core_n || fabric_reset;
   reg writer_restart_q = 1'b1;
-  reg [EPOCH_W-1:0] env_epoch = {EPOCH_W{1'b0}};
-  reg rst_fabric_q = 1'b0;
-  reg [EPOCH_W-1:0] fabric_floor = {EPOCH_W{1'b0}};
+  reg marked = 1'b0;
+  reg mark_in_fabric_reset = 1'b0;
+  reg [TAG_W-1:0] writer_tag = TAG_OLD;
   reg writer_owes_restart = 1'b0;
+  reg later_by_fabric = 1'b0;
 
-  always @($global_clock) begin
+  always @(posedge step_clock) begin
     writer_restart_q <= writer_restart;
-    if (writer_restart && !writer_restart_q) env_epoch <= env_epoch + 1'b1;
-    rst_fabric_q <= rst_fabric_n;
-    if (!rst_fabric_n && rst_fabric_q) begin
-      fabric_floor <= writer_restart ? env_epoch : env_epoch + 1'b1;
+    if (!marked && env_mark) begin
+      marked <= 1'b1;
+      mark_in_fabric_reset <= !rst_fabric_n;
+      if (writer_restart) writer_tag <= TAG_WATCHED;
+    end else if (marked && writer_restart && !writer_restart_q) begin
+      writer_tag <= (writer_tag == TAG_OLD) ? TAG_WATCHED : TAG_LATER;
+      if (writer_tag == TAG_WATCHED) later_by_fabric <= rst_core_n;
     end
+
     if (writer_restart) begin
       writer_owes_restart <= 1'b0;
     end else if (!rst_fabric_n) begin
@@ -119,7 +146,7 @@ module sbt_fifo_formal (
   reg [      2:0] env_pending;
 
   assign fifo_wr_valid = env_write && (env_pending != 3'd0) && (fifo_free != 8'd0);
-  assign fifo_wr_data  = {{PAD_W{1'b0}}, env_epoch, env_seq};
+  assign fifo_wr_data  = {{PAD_W{1'b0}}, writer_tag, env_seq};
   assign fifo_wr_entry = env_seq[1] ^ env_seq[2];
   assign enc_idle      = (env_pending == 3'd0);
 
@@ -138,32 +165,35 @@ module sbt_fifo_formal (
   end
 
   // READER
-  wire [EPOCH_W-1:0] low_epoch = frame_data[SEQ_W+:EPOCH_W];
-  wire [  SEQ_W-1:0] low_seq = frame_data[SEQ_W-1:0];
-  wire [EPOCH_W-1:0] high_epoch = frame_data[64+SEQ_W+:EPOCH_W];
-  wire [  SEQ_W-1:0] high_seq = frame_data[64+:SEQ_W];
-  reg                have_last;
-  reg  [EPOCH_W-1:0] last_epoch;
-  reg  [  SEQ_W-1:0] last_seq;
-  reg                done_seen;
+  // The reader's record of tags seen survives a fabric reset, so order is
+  // checked across it.
+  wire [TAG_W-1:0] low_tag = frame_data[SEQ_W+:TAG_W];
+  wire [SEQ_W-1:0] low_seq = frame_data[SEQ_W-1:0];
+  wire [TAG_W-1:0] high_tag = frame_data[64+SEQ_W+:TAG_W];
+  wire [SEQ_W-1:0] high_seq = frame_data[64+:SEQ_W];
+  wire             frame_take = rst_fabric_n && frame_valid && env_take;
+  reg  [TAG_W-1:0] reader_tag = TAG_OLD;
+  reg              watched_seen = 1'b0;
+  reg  [SEQ_W-1:0] watched_seq = {SEQ_W{1'b0}};
+  reg              done_seen;
+
+  always @(posedge clk_fabric) begin
+    if (frame_take) begin
+      reader_tag <= low_tag;
+      if (low_tag == TAG_WATCHED) begin
+        watched_seen <= 1'b1;
+        watched_seq  <= low_seq;
+      end
+    end
+  end
 
   always @(posedge clk_fabric or negedge rst_fabric_n) begin
     if (!rst_fabric_n) begin
-      have_last  <= 1'b0;
-      last_epoch <= {EPOCH_W{1'b0}};
-      last_seq   <= {SEQ_W{1'b0}};
-      done_seen  <= 1'b0;
-    end else begin
-      if (frame_valid && env_take) begin
-        have_last  <= 1'b1;
-        last_epoch <= low_epoch;
-        last_seq   <= low_seq;
-      end
-      if (env_enable) begin
-        done_seen <= 1'b0;
-      end else if (fifo_done) begin
-        done_seen <= 1'b1;
-      end
+      done_seen <= 1'b0;
+    end else if (env_enable) begin
+      done_seen <= 1'b0;
+    end else if (fifo_done) begin
+      done_seen <= 1'b1;
     end
   end
 
@@ -171,28 +201,26 @@ module sbt_fifo_formal (
   always @(*) begin
     if (rst_fabric_n && frame_valid) begin
       // Whole frames of two consecutive words with the entry flag of the first.
-      assert (high_epoch == low_epoch);
+      assert (high_tag == low_tag);
       assert (high_seq == low_seq + 1'b1);
       assert (!low_seq[0]);
       assert (frame_entry == (low_seq[1] ^ low_seq[2]));
 
-      // In order, nothing lost or repeated within an epoch. A new epoch is
-      // newer than the last one seen and starts at its first word.
-      if (have_last && low_epoch == last_epoch) begin
-        assert (low_seq == last_seq + 2'd2);
-      end else begin
-        assert (low_seq == {SEQ_W{1'b0}});
-        assert (!have_last || low_epoch > last_epoch);
+      // Epochs come out in order, and the watched one from its first word
+      // with nothing lost or repeated.
+      assert (low_tag >= reader_tag);
+      if (low_tag == TAG_WATCHED) begin
+        assert (low_seq == (watched_seen ? watched_seq + 2'd2 : {SEQ_W{1'b0}}));
       end
 
-      // After a fabric reset nothing from before it comes out.
-      assert (low_epoch >= fabric_floor);
+      // After a fabric reset nothing written before it comes out.
+      if (marked && mark_in_fabric_reset) assert (low_tag != TAG_OLD);
     end
 
     // Writes only go where the write side reported space, and not while
     // either side is in reset.
     assert (fifo_free <= DEPTH);
-    if (!rst_core_n || fabric_reset) assert (fifo_free == 8'd0);
+    if (writer_restart) assert (fifo_free == 8'd0);
     if (!rst_fabric_n) assert (!frame_valid);
 
     // Done never comes ahead of data, so nothing follows a done until the
@@ -204,13 +232,77 @@ module sbt_fifo_formal (
     end
   end
 
-  // REACHABILITY
-  // Within the bounded depth a frame is delivered and a done follows data.
-  // A reset after delivered data and a second delivery needs about 90
-  // steps and is not reached.
+  // CROSSING INVARIANTS
+  // Each is proved with the properties above and carried into simulation.
+  // While both halves are up, every synchronized pointer is a past value of
+  // its source, so the pointers stay ordered around the ring, and the words
+  // between the read and write pointers are the next ones the reader owes.
+  wire [PTR_W-1:0] wr_ptr = u_fifo.sbt_fifo_wr_ptr;
+  wire [PTR_W-1:0] wr_gray = u_fifo.sbt_fifo_wr_gray;
+  wire [PTR_W-1:0] wr_rd_ptr = u_fifo.sbt_fifo_wr_rd_ptr;
+  wire [PTR_W-1:0] wr_rd_out = gray_to_bin(u_fifo.u_rd_ptr_sync.sync_out);
+  wire [PTR_W-1:0] wr_rd_meta = gray_to_bin(u_fifo.u_rd_ptr_sync.sync_meta);
+  wire [      7:0] wr_free = u_fifo.sbt_fifo_wr_free;
+  wire             wr_active = u_fifo.sbt_fifo_wr_active;
+  wire [PTR_W-1:0] rd_ptr = u_fifo.sbt_fifo_rd_ptr;
+  wire [PTR_W-1:0] rd_gray = u_fifo.sbt_fifo_rd_gray;
+  wire [PTR_W-1:0] rd_wr_ptr = u_fifo.sbt_fifo_rd_wr_ptr;
+  wire [PTR_W-1:0] rd_wr_out = gray_to_bin(u_fifo.u_wr_ptr_sync.sync_out);
+  wire [PTR_W-1:0] rd_wr_meta = gray_to_bin(u_fifo.u_wr_ptr_sync.sync_meta);
+  wire             rd_active = u_fifo.sbt_fifo_rd_active;
+  wire [      2:0] stage_words = u_fifo.sbt_fifo_stage_words;
+  wire [      1:0] stage_count = u_fifo.sbt_fifo_stage_count;
+  wire [PTR_W-1:0] occupancy = wr_ptr - rd_ptr;
+  wire [PTR_W-1:0] wr_lag = wr_ptr - wr_rd_ptr;
+
+  function automatic [PTR_W-1:0] gray_to_bin(input [PTR_W-1:0] gray);
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < PTR_W; bit_index = bit_index + 1) begin
+        gray_to_bin[bit_index] = ^(gray >> bit_index);
+      end
+    end
+  endfunction
+
+  function automatic [TAG_W+SEQ_W-1:0] owed_word(input [PTR_W-1:0] offset);
+    owed_word = {writer_tag, env_seq - {{(SEQ_W - PTR_W) {1'b0}}, occupancy - offset}};
+  endfunction
+
   always @(*) begin
-    cover (rst_fabric_n && frame_valid && env_take);
-    cover (rst_fabric_n && done_seen && have_last);
+    assert (wr_gray == (wr_ptr ^ (wr_ptr >> 1)));
+    assert (rd_gray == (rd_ptr ^ (rd_ptr >> 1)));
+    assert (env_seq[PTR_W-1:0] == wr_ptr);
+    assert (stage_words <= 3'd4 && stage_count <= 2'd2 && stage_words >= {stage_count, 1'b0});
+    if (wr_active) begin
+      assert ({5'd0, wr_lag} <= DEPTH);
+      assert (wr_free + {5'd0, wr_lag} <= DEPTH);
+    end
+    if (rd_active) assert ({5'd0, rd_wr_ptr - rd_ptr} <= DEPTH);
+    if (wr_active && rd_active) begin
+      assert ({5'd0, occupancy} <= DEPTH);
+      assert (rd_wr_ptr - rd_ptr <= rd_wr_out - rd_ptr);
+      assert (rd_wr_out - rd_ptr <= rd_wr_meta - rd_ptr);
+      assert (rd_wr_meta - rd_ptr <= occupancy);
+      assert (wr_rd_out - wr_rd_ptr <= wr_rd_meta - wr_rd_ptr);
+      assert (wr_rd_meta - wr_rd_ptr <= rd_ptr - wr_rd_ptr);
+      assert (rd_ptr - wr_rd_ptr <= wr_lag);
+      for (integer offset = 0; offset < 4; offset = offset + 1) begin
+        if (offset < occupancy) begin
+          assert (u_fifo.u_ram.u_macro.mem[rd_ptr[1:0]+offset[1:0]][TAG_W+SEQ_W-1:0] ==
+                  owed_word(offset[PTR_W-1:0]));
+        end
+      end
+    end
+  end
+
+  // REACHABILITY
+  // A frame of the watched epoch is delivered, a reset of either domain
+  // ends the epoch, and a frame of the next epoch is delivered.
+  always @(*) begin
+    cover (frame_take && low_tag == TAG_WATCHED);
+    cover (frame_take && low_tag == TAG_LATER && watched_seen && !later_by_fabric);
+    cover (frame_take && low_tag == TAG_LATER && watched_seen && later_by_fabric);
+    cover (rst_fabric_n && done_seen && watched_seen);
   end
 
 endmodule

@@ -8,15 +8,20 @@ module sbt_sync_cell #(
     output wire [WIDTH-1:0] q
 );
 
+  // The proof turns clocks into enables, so a flop on a constant clock loads
+  // on every solver step. sync_late is left undriven, which the proof flow
+  // turns into a free input.
+  wire             step_clock = 1'b1;
+  wire [WIDTH-1:0] sync_late;
   reg  [WIDTH-1:0] sync_meta;
   reg  [WIDTH-1:0] sync_out;
   reg  [WIDTH-1:0] d_last_step;
+
   // A bit that changed in the solver step before the sampling edge may
   // resolve to its old value and take the new one a cycle later.
-  wire [WIDTH-1:0] sync_late = $anyseq;
   wire [WIDTH-1:0] sync_hold = sync_late & (d ^ d_last_step) & (d ^ sync_meta);
 
-  always @($global_clock) begin
+  always @(posedge step_clock) begin
     d_last_step <= d;
   end
 
