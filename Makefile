@@ -49,34 +49,63 @@ FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   synth pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
-	@echo "make ci          lint, test, elab and the mutants of MUTANT_UNITS"
+	@echo "make ci          lint, test, elab, coverage, formal and the mutants of MUTANT_UNITS"
 	@echo "make lint        Verilator -Wall and slang on every shipped build, Verible format check"
 	@echo "make test        model, unit and top-level tests"
 	@echo "make test TEST=name SEED=n   one top-level test"
 	@echo "make elab        Yosys elaboration check of the synthesis file list"
 	@echo "make formal      every formal-* target"
 	@echo "make mutants     every mutant of dv/mutants/mutants.csv"
-	@echo "make coverage    line and branch coverage of rtl/ over the top-level tests"
+	@echo "make coverage    line, branch and cover point coverage over the CI list"
 	@echo "make synth       full-size synthesis and timing (needs FLOW_HOME)"
 	@echo "make pnr         layout of one encoder, then of the fabric side (needs FLOW_HOME)"
 	@echo "make cells       generic Yosys cell count of each encoder unit"
 	@echo "make format      Verible formatting of rtl/ and dv/ in place"
 
 # CI
-CI_STEPS := lint test elab mutants-ci
-CI_JOBS ?= 3
+# The steps run side by side under one job server, each into its own log,
+# and coverage waits for test. The test step builds both benches with
+# coverage counters and runs them once, so the coverage step only merges
+# the data that the test step wrote.
+CI_STEPS := lint test elab coverage formal mutants-ci
+CI_CORES := $(shell nproc 2>/dev/null || echo 2)
+CI_JOBS ?= $(CI_CORES)
+CI_BUILD_JOBS ?= $(shell echo $$(( ($(CI_CORES) + 1) / 2 )))
+CI_DIR := $(BUILD_DIR)/ci
+CI_TARGET_coverage := coverage-report
+CI_ARGS_test := COVERAGE=1 TB_BUILD_JOBS=$(CI_BUILD_JOBS)
+CI_AFTER_coverage := test
+# The mutants are off the longest path, so they yield the processor to the
+# bench builds and the FIFO proof.
+CI_NICE_mutants-ci := nice -n 10
 
 ci:
-	@mkdir -p $(BUILD_DIR)
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
 	@rm -f $(BUILD_DIR)/ci_summary.txt
-	@failed=0; \
+	@start=$$(date +%s); load=$$(cut -d' ' -f1 /proc/loadavg); \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-step-,$(CI_STEPS)); \
 	for step in $(CI_STEPS); do \
-	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory -k -j$(CI_JOBS) $$step; then result=pass; else result=FAIL; failed=1; fi; \
-	  printf '%-12s %-5s %5d s\n' $$step $$result $$(( $$(date +%s) - start )) >> $(BUILD_DIR)/ci_summary.txt; \
-	done; \
-	echo "ci summary:"; cat $(BUILD_DIR)/ci_summary.txt; \
-	exit $$failed
+	  cat $(CI_DIR)/$$step.time 2>/dev/null || printf '%-12s %-5s %5s\n' $$step FAIL - ; \
+	done > $(BUILD_DIR)/ci_summary.txt; \
+	printf '%-12s %-5s %5d s\n' total - $$(( $$(date +%s) - start )) >> $(BUILD_DIR)/ci_summary.txt; \
+	echo "ci summary (steps side by side on $(CI_CORES) cores, load average $$load at the start):"; \
+	cat $(BUILD_DIR)/ci_summary.txt; \
+	! grep -q -E '^[a-z-]+ +FAIL' $(BUILD_DIR)/ci_summary.txt
+
+$(foreach step,$(CI_STEPS),$(foreach after,$(CI_AFTER_$(step)),$(eval ci-step-$(step): ci-step-$(after))))
+
+# A step that fails prints the end of its log. Its later steps still run,
+# and the summary lists each.
+ci-step-%:
+	@echo "ci: $* started"
+	@start=$$(date +%s); \
+	if $(CI_NICE_$*) $(MAKE) --no-print-directory $(or $(CI_TARGET_$*),$*) $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; \
+	then result=pass; else result=FAIL; fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	printf '%-12s %-5s %5d s\n' $* $$result $$seconds > $(CI_DIR)/$*.time; \
+	echo "ci: $* $$result in $$seconds s (log $(CI_DIR)/$*.log)"; \
+	if [ $$result = FAIL ]; then tail -30 $(CI_DIR)/$*.log; fi
 
 rtl/%.f:
 	@echo "error: file list $@ is missing" >&2; exit 1
@@ -140,7 +169,7 @@ model-test tb-ci tb-run: | commits
 ifdef TEST
 test: tb-run
 else
-test: commits model-test $(UNIT_TARGETS) tb-ci
+test: commits tb-ci model-test $(UNIT_TARGETS)
 endif
 
 # FORMAL
@@ -162,24 +191,33 @@ else
 endif
 
 # COVERAGE
-# dv/tb/tests.mk builds the testbench with COVERAGE_FLAGS when COVERAGE=1 and
-# writes one data file per test into COVERAGE_DATA. The macro simulation
-# models in rtl/lib/sim are left out because they are never synthesized.
+# dv/tb/tests.mk builds the benches with coverage counters when COVERAGE=1
+# and writes one data file per run of the CI list into COVERAGE_DATA. The
+# report fails when a run left no data. Points are left out only by a row
+# of the waiver file, which gives the reason.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_DATA := $(abspath $(COVERAGE_DIR)/data)
 COVERAGE_MIN ?= 90
-COVERAGE_WAIVERS := $(wildcard dv/coverage_waivers.csv)
+COVERAGE_WAIVERS := dv/coverage_waivers.csv
+
+.PHONY: coverage-report
 
 coverage:
-	rm -rf $(COVERAGE_DIR)
-	mkdir -p $(COVERAGE_DIR)/data
-	$(MAKE) --no-print-directory tb-ci COVERAGE=1 \
-	  COVERAGE_FLAGS='--coverage-line --coverage-user' \
-	  COVERAGE_DATA=$(abspath $(COVERAGE_DIR)/data)
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
+	$(MAKE) --no-print-directory tb-ci COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/summary.txt
+	@missing=0; \
+	for run in $(TB_CI_RUNS); do \
+	  test -s $(COVERAGE_DATA)/$$run.dat || { echo "FAIL: no coverage data of $$run"; missing=1; }; \
+	done; \
+	test -n "$(TB_CI_RUNS)" -a $$missing -eq 0
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(addprefix $(COVERAGE_DATA)/,$(addsuffix .dat,$(TB_CI_RUNS)))
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
-	  $(COVERAGE_DIR)/merged.dat
-	$(PYTHON) scripts/coverage_report.py --root rtl/ --exclude rtl/lib/sim/ --min $(COVERAGE_MIN) \
-	  $(addprefix --waivers ,$(COVERAGE_WAIVERS)) $(COVERAGE_DIR)/merged.dat \
+	  $(COVERAGE_DIR)/merged.dat > /dev/null
+	$(PYTHON) scripts/coverage_report.py --root rtl/ --min $(COVERAGE_MIN) \
+	  --waivers $(COVERAGE_WAIVERS) $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/summary.txt; status=$$?; cat $(COVERAGE_DIR)/summary.txt; exit $$status
 
 # FORMATTING

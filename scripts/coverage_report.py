@@ -7,6 +7,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+WAIVER_TYPES = ("line", "branch", "user", "all")
 
 
 def parse_points(path):
@@ -24,10 +25,12 @@ def parse_points(path):
                 if "\x02" in item:
                     name, value = item.split("\x02", 1)
                     fields[name] = value
-            source = fields.get("f", "")
+            if not fields.get("f") or not fields.get("t"):
+                sys.exit("%s:%d: coverage point without a file or a type" % (path, number))
+            source = fields["f"]
             if os.path.isabs(source):
                 source = os.path.relpath(source, ROOT)
-            key = (source, int(fields.get("l", "0")), fields.get("n", ""), fields.get("t", ""), fields.get("o", ""))
+            key = (source, int(fields.get("l", "0")), fields.get("n", ""), fields["t"], fields.get("o", ""))
             points[key] = max(points.get(key, 0), int(match.group(2)))
     return points
 
@@ -35,26 +38,41 @@ def parse_points(path):
 def read_waivers(path):
     waivers = []
     with open(path, newline="") as handle:
-        for row in csv.DictReader(line for line in handle if not line.startswith("#")):
-            if not row.get("reason", "").strip():
-                sys.exit("%s: waiver of %s:%s has no reason" % (path, row.get("file"), row.get("lines")))
+        rows = csv.DictReader(line for line in handle if not line.startswith("#"))
+        for number, row in enumerate(rows, start=2):
+            if not all(row.get(name) for name in ("file", "lines", "type")):
+                sys.exit("%s: row %d needs file, lines and type" % (path, number))
+            if not (row.get("reason") or "").strip():
+                sys.exit("%s: waiver of %s:%s has no reason" % (path, row["file"], row["lines"]))
+            if row["type"] not in WAIVER_TYPES:
+                sys.exit("%s: waiver of %s:%s has unknown type %s" % (path, row["file"], row["lines"], row["type"]))
             first, _, last = row["lines"].partition("-")
-            waivers.append((row["file"], int(first), int(last or first), row["type"]))
+            try:
+                span = (1, sys.maxsize) if row["lines"] == "all" else (int(first), int(last or first))
+            except ValueError:
+                sys.exit("%s: waiver of %s has bad lines %s" % (path, row["file"], row["lines"]))
+            waivers.append({"file": row["file"], "first": span[0], "last": span[1], "type": row["type"], "used": 0})
     return waivers
 
 
 def waived(waivers, source, line, kind):
-    return any(source == file and first <= line <= last and kind in (types, "all")
-               for file, first, last, types in waivers)
+    hit = False
+    for waiver in waivers:
+        # A file name that ends in a slash waives the whole folder.
+        same_file = source.startswith(waiver["file"]) if waiver["file"].endswith("/") else source == waiver["file"]
+        if (same_file and waiver["first"] <= line <= waiver["last"]
+                and waiver["type"] in (kind, "all")):
+            waiver["used"] += 1
+            hit = True
+    return hit
 
 
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point summary of merged Verilator coverage.")
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--root", default="rtl/", help="source folder that the percentages cover")
-    parser.add_argument("--exclude", action="append", default=[], help="source folder left out, with its reason")
     parser.add_argument("--min", type=float, default=90.0, help="lowest passing line and branch percentage")
-    parser.add_argument("--waivers", help="CSV of file, lines, type (line, branch, user or all) and reason")
+    parser.add_argument("--waivers", help="CSV of file or folder/, lines (n, n-m or all), type (line, branch, user or all) and reason")
     args = parser.parse_args()
 
     points = parse_points(args.data)
@@ -62,14 +80,12 @@ def main():
 
     # SOURCE POINTS
     totals = {}
-    excluded = 0
+    waived_count = {"line": 0, "branch": 0, "user": 0}
     for (source, line, _, kind, _), count in points.items():
         if not source.startswith(args.root) or kind not in ("line", "branch"):
             continue
-        if any(source.startswith(folder) for folder in args.exclude):
-            continue
         if waived(waivers, source, line, kind):
-            excluded += 1
+            waived_count[kind] += 1
             continue
         entry = totals.setdefault(source, {"line": [0, 0], "branch": [0, 0]})
         entry[kind][1] += 1
@@ -97,17 +113,32 @@ def main():
         failed |= verdict == "FAIL"
         print("%s coverage of %s: %d of %d points, %.1f%% (target %.0f%%) %s"
               % (kind, args.root, hit, total, percent, args.min, verdict))
-    print("waived points: %d" % excluded)
-    for folder in args.exclude:
-        print("left out: %s" % folder)
+    print("waived points: %d lines, %d branches" % (waived_count["line"], waived_count["branch"]))
 
     # COVER POINTS
-    user = [(key, count) for key, count in points.items() if key[3] == "user"]
-    missed = [key for key, count in user if not count and not waived(waivers, key[0], key[1], "user")]
-    print("cover points: %d, missed %d" % (len(user), len(missed)))
-    for source, line, _, _, comment in sorted(missed):
-        print("  missed %s:%d %s" % (source, line, comment))
+    user = sorted((key, count) for key, count in points.items() if key[3] == "user")
+    if not user:
+        print("cover points: none in %s FAIL" % args.data)
+        failed = True
+    missed = 0
+    for (source, line, _, _, name), count in user:
+        if count:
+            verdict = "hit"
+        elif waived(waivers, source, line, "user"):
+            verdict = "waived"
+        else:
+            verdict = "MISSED"
+            missed += 1
+        print("  %-7s %8d  %s:%d %s" % (verdict, count, source, line, name))
+    print("cover points: %d, missed %d" % (len(user), missed))
     failed |= bool(missed)
+
+    # A waiver that matches nothing has outlived its line, so it fails too.
+    for waiver in waivers:
+        if not waiver["used"]:
+            print("stale waiver: %s:%d-%d %s matches no point" % (waiver["file"], waiver["first"], waiver["last"],
+                                                                   waiver["type"]))
+            failed = True
 
     return 1 if failed else 0
 

@@ -2,6 +2,7 @@ BUILD_DIR ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= 2
+TB_BUILD_JOBS ?= $(JOBS)
 
 TB_DIR := $(BUILD_DIR)/tb
 TB_PROG_DIR ?= build/prog
@@ -151,8 +152,19 @@ TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv
 TB_SOURCES_enc := $(TB_COMMON) $(TB_SVA_enc) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
 TB_SOURCES_top := $(TB_COMMON) $(TB_SVA_top) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv \
   dv/tb/common/sbt_tb_buffer_monitor.sv dv/tb/top/tb_top.sv
-TB_FLAGS := --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
-  -Irtl/include -j $(JOBS) $(COVERAGE_FLAGS)
+TB_FLAGS = --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
+  -Irtl/include -j $(TB_BUILD_JOBS) $(TB_COVERAGE_FLAGS)
+
+# COVERAGE BUILDS
+# With COVERAGE=1 the benches are built apart in obj_enc_cov and obj_top_cov,
+# and every run writes its counts into COVERAGE_DATA. The counters keep
+# Verilator from splitting sbt_syn_ctx_new_s4 into bits, so it reports a
+# circular path there that the plain build does not see. Yosys checks the
+# real netlist for loops in make elab.
+COVERAGE ?= 0
+COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
+COVERAGE_DATA ?= $(abspath $(BUILD_DIR)/coverage/data)
+TB_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS))
 TB_OBJ_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov,)
 
 .SECONDEXPANSION:
@@ -182,8 +194,8 @@ tb-check-args:
 	  || { echo "FAIL: $(TEST) is not a known test"; exit 1; }
 
 tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
-	@rm -rf $(TB_RUN)
-	@mkdir -p $(TB_RUN)
+	@rm -rf $(TB_RUN) $(if $(TB_COVERAGE_ARG),$(COVERAGE_DATA)/$(TEST)_$(SEED).dat)
+	@mkdir -p $(TB_RUN) $(if $(TB_COVERAGE_ARG),$(COVERAGE_DATA))
 	@$(PYTHON) dv/tb/common/tb_config.py --harts $(TB_HARTS) --cfg-dir $(TB_CFG_DIR) --cfg $(TB_CFG) \
 	  --set $(TB_SET) --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
 	  --out-dir $(TB_RUN) --seed $(SEED) --max-records $(TB_MAX_RECORDS) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
@@ -210,40 +222,60 @@ tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 	exit $$failed
 
 # CI LIST
-# Both testbenches and every retire trace are built first, so the tests can
-# then run side by side without racing on a shared build.
-TB_CI_JOBS ?= 4
+# Every line of the list is a target of its own, so make runs the tests with
+# its job slots and starts the tb_enc tests while tb_top is still building.
+# A run always leaves a result file, and the summary judges them afterwards.
+# Run alone, tb-ci takes TB_CI_JOBS slots. Under make -j it shares the
+# caller's.
+TB_CI_JOBS ?= 2
 TB_KNOWN := dv/tb/known_failures.txt
+TB_CI_LOGS := $(TB_DIR)/ci_logs
 TB_ALL_RETIRE = $(patsubst $(TB_PROG_DIR)/%.commits,$(TB_DIR)/retire/%.rt,$(wildcard $(TB_PROG_DIR)/*.commits))
+TB_CI_RUNS = $(shell grep -v -E '^[[:space:]]*(\#|$$)' $(TB_CI_LIST) 2>/dev/null | awk '{print $$1 "_" $$2}')
+tb_ci_test = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
+tb_ci_seed = $(lastword $(subst _, ,$(1)))
+tb_ci_bench = $(if $(filter enc_%,$(1)),enc,top)
+
+.PHONY: tb-ci-results
 
 tb-ci-build: $(TB_DIR)/obj_enc$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $$(TB_ALL_RETIRE)
 
-tb-ci: tb-ci-build
+tb-ci:
 	@test -s $(TB_CI_LIST) || { echo "FAIL: $(TB_CI_LIST) is missing or empty"; exit 1; }
-	@rm -rf $(TB_DIR)/ci_logs
-	@mkdir -p $(TB_DIR)/ci_logs
-	@grep -v -E '^[[:space:]]*(#|$$)' $(TB_CI_LIST) | \
-	  xargs -P $(TB_CI_JOBS) -L 1 sh -c 'if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-	    tb-run TEST=$$0 SEED=$$1 < /dev/null > $(TB_DIR)/ci_logs/$$0_$$1.log 2>&1; \
-	    then echo "$$0 $$1 pass" > $(TB_DIR)/ci_logs/$$0_$$1.result; \
-	    else echo "$$0 $$1 fail" > $(TB_DIR)/ci_logs/$$0_$$1.result; fi; \
-	    tail -1 $(TB_DIR)/ci_logs/$$0_$$1.result'
+	@rm -rf $(TB_CI_LOGS) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
+	@mkdir -p $(TB_CI_LOGS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TB_CI_JOBS)) tb-ci-results || true
 	@passed=0; failed=0; known=0; \
 	while read -r test seed; do \
 	  case "$$test" in ''|'#'*) continue;; esac; \
-	  result=$$(cat $(TB_DIR)/ci_logs/$${test}_$${seed}.result 2>/dev/null || echo "$$test $$seed fail"); \
+	  result=$$(cat $(TB_CI_LOGS)/$${test}_$${seed}.result 2>/dev/null || echo "$$test $$seed fail"); \
 	  case "$$result" in \
 	    *pass) passed=$$((passed + 1));; \
 	    *) if grep -q -E "^$$test $$seed " $(TB_KNOWN) 2>/dev/null; then \
 	         echo "KNOWN FAILURE: $$test $$seed (listed in $(TB_KNOWN))"; known=$$((known + 1)); \
 	       else \
-	         echo "FAIL: $$test $$seed, see $(TB_DIR)/ci_logs/$${test}_$${seed}.log"; \
-	         grep -E "^FAIL" $(TB_DIR)/ci_logs/$${test}_$${seed}.log | head -5; failed=$$((failed + 1)); \
+	         echo "FAIL: $$test $$seed, see $(TB_CI_LOGS)/$${test}_$${seed}.log"; \
+	         grep -E "^FAIL" $(TB_CI_LOGS)/$${test}_$${seed}.log | head -5; failed=$$((failed + 1)); \
 	       fi;; \
 	  esac; \
 	done < $(TB_CI_LIST); \
 	echo "tb-ci: $$passed passed, $$failed failed, $$known known failures"; \
 	test $$failed -eq 0 -a $$passed -gt 0
+
+# tb_top takes longest to build, so it is started first.
+tb-ci-results: $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_enc$(TB_OBJ_SUFFIX)/Vtb \
+  $(addprefix $(TB_CI_LOGS)/,$(addsuffix .result,$(TB_CI_RUNS)))
+
+# The retire traces are all made first, because two runs that share a
+# program would otherwise write its trace at the same time.
+$(TB_CI_LOGS)/%.result: $$(TB_DIR)/obj_$$(call tb_ci_bench,$$*)$$(TB_OBJ_SUFFIX)/Vtb $$(TB_ALL_RETIRE)
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-run \
+	  TEST=$(call tb_ci_test,$*) SEED=$(call tb_ci_seed,$*) < /dev/null > $(TB_CI_LOGS)/$*.log 2>&1; \
+	then result=pass; else result=fail; fi; \
+	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result" > $@; \
+	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result ($$(( $$(date +%s) - start )) s)"
 
 # Every encoder-level test of the CI list, one after the other.
 .PHONY: tb-enc

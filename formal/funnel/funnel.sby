@@ -22,7 +22,7 @@ start: mode prove
 start: depth 3
 cover: mode cover
 cover: depth 40
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc yices
