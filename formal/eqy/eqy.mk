@@ -3,10 +3,14 @@ FORMAL_EQY_JOBS ?= 2
 FORMAL_EQY_JTC := hit index
 FORMAL_EQY_JTC_SRC := formal/eqy/sbt_jtc_view.sv rtl/encoder/sbt_jtc.v rtl/include/sbt_defs.vh \
   rtl/include/sbt_be_defs.vh dv/mutants/mutants.csv scripts/mutants.py
+FORMAL_EQY_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
+  rtl/encoder/sbt_former.v rtl/encoder/sbt_packer.v
+FORMAL_EQY_BACKEND_SRC := formal/eqy/sbt_backend_lane_view.sv $(FORMAL_EQY_BACKEND_RTL) $(wildcard rtl/include/*.vh) \
+  dv/mutants/mutants.csv scripts/mutants.py
 
 FORMAL_TARGETS += formal-eqy
 
-.PHONY: formal-eqy $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC))
+.PHONY: formal-eqy $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC)) formal-eqy-m040
 
 formal-eqy: $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC))
 
@@ -26,4 +30,20 @@ $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC)): formal-eqy-m048-%: formal/eqy/s
 	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
 	echo "formal-eqy m048 $*: $$result in $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then grep -E 'Failed|DONE' eqy.log | tail -8; fi; \
+	exit $$status
+
+# Gold is the checked-out back end, gate the copy with row M040 applied.
+# Only sbt_backend.v differs, so the gate reads the other units from gold.
+formal-eqy-m040: formal/eqy/sbt_backend_lane.eqy $(FORMAL_EQY_BACKEND_SRC)
+	@rm -rf $(FORMAL_EQY_DIR)/m040
+	@mkdir -p $(FORMAL_EQY_DIR)/m040/gold
+	@cp $(FORMAL_EQY_BACKEND_RTL) $(FORMAL_EQY_DIR)/m040/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M040 --out $(FORMAL_EQY_DIR)/m040/gate > /dev/null
+	@cp -r rtl/include $(FORMAL_EQY_DIR)/m040/include
+	@cp formal/eqy/sbt_backend_lane_view.sv formal/eqy/sbt_backend_lane.eqy $(FORMAL_EQY_DIR)/m040/
+	@start=$$(date +%s); \
+	cd $(FORMAL_EQY_DIR)/m040 && eqy -f -j $(FORMAL_EQY_JOBS) sbt_backend_lane.eqy > eqy.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-eqy m040 lane: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'Failed|Could not|DONE' eqy.log | tail -8; fi; \
 	exit $$status
