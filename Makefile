@@ -74,6 +74,9 @@ CI_BUILD_JOBS ?= $(shell echo $$(( ($(CI_CORES) + 1) / 2 )))
 CI_DIR := $(BUILD_DIR)/ci
 CI_TARGET_coverage := coverage-report
 CI_ARGS_test := COVERAGE=1 TB_BUILD_JOBS=$(CI_BUILD_JOBS)
+# The proofs hold their job slots for minutes, so they get their own three
+# slots and never keep the bench builds of the test step waiting.
+CI_ARGS_formal := -j3
 CI_AFTER_coverage := test
 # The mutants are off the longest path, so they yield the processor to the
 # bench builds and the FIFO proof.

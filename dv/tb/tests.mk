@@ -240,7 +240,9 @@ tb_ci_bench = $(if $(filter enc_%,$(1)),enc,top)
 
 tb-ci-build: $(TB_DIR)/obj_enc$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $$(TB_ALL_RETIRE)
 
-tb-ci:
+# The benches are prerequisites, so they build while the programs and their
+# commit logs are still being made.
+tb-ci: $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_enc$(TB_OBJ_SUFFIX)/Vtb
 	@test -s $(TB_CI_LIST) || { echo "FAIL: $(TB_CI_LIST) is missing or empty"; exit 1; }
 	@rm -rf $(TB_CI_LOGS) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
 	@mkdir -p $(TB_CI_LOGS)
