@@ -58,7 +58,7 @@ First review
      - A reset asserted asynchronously into the other domain's FIFO half made a metastable empty flag.
      - high
      - Reset state crosses as a synchronized level, the neighbour masks the port and then clears its half synchronously.
-     - reset_core, reset_fabric, formal-fifo
+     - reset_core, reset_fabric and their runs at clock ratios 0.4 and 2.5, formal-fifo (unbounded)
    * - R9
      - The model could not know where an enable, flush or drop took effect, so a byte compare diverged after the first such event.
      - medium
@@ -68,7 +68,7 @@ First review
      - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
-     - make synth-encoder (one encoder after synthesis, setup slack +70.4 ps at the slow corner before placement)
+     - make synth-encoder (the flattened encoder meets setup with a worst slack of +5.6 ps at the slow corner before placement)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -78,7 +78,7 @@ First review
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-encoder (cell count). make synth and make pnr have not completed, see the known issues.
+     - make synth-encoder (unit sizes), make synth (full size, the encoder mapped once). make pnr has not completed, see the known issues.
 
 Second review
 -------------
@@ -105,8 +105,8 @@ Second review
    * - S3
      - After an error in a wrapped system-memory buffer, reading from WPTR gave the newest trace first and joined it to older trace without a gap.
      - high
-     - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it.
-     - axi_wrap_error
+     - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it and ends with the last whole segment at or before SINK_WPTR.
+     - axi_wrap_error (byte compare and decode), axi_wrap_reset_core
    * - S4
      - A stop or start requested by a comparator in a dropped group was lost.
      - medium
