@@ -239,7 +239,7 @@ format-check:
 # of each unit, which is roughly twice this count.
 CELL_DIR := $(BUILD_DIR)/cells
 CELL_LIST := rtl/sbt_encoder.f
-CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_evq sbt_bq sbt_frontend \
+CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_evq sbt_bq sbt_frontend sbt_enc_back \
   sbt_addr sbt_jtc sbt_former sbt_packer sbt_backend sbt_encoder
 
 cells: $(addprefix $(CELL_DIR)/,$(addsuffix .txt,$(CELL_MODULES)))

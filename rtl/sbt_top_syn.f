@@ -21,6 +21,7 @@ rtl/encoder/sbt_jtc.v
 rtl/encoder/sbt_former.v
 rtl/encoder/sbt_packer.v
 rtl/encoder/sbt_backend.v
+rtl/encoder/sbt_enc_back.v
 rtl/encoder/sbt_encoder.v
 rtl/fabric/sbt_enc_fifo.v
 rtl/fabric/sbt_funnel.v

@@ -6,14 +6,23 @@ SBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # timing, because ABC cannot optimize across a kept boundary. shell is the
 # full-size block with sbt_encoder as a blackbox, and top joins the
 # encoder_flat and shell netlists into the full-size design for make synth.
-# fabric is the layout unit of make pnr beside encoder_flat, taken from
-# the two-hart build.
+# enc_front and enc_back are the encoder's two layout units, each timed
+# with the boundary delays of the SDC. fabric is the fabric side of the
+# two-hart build.
 export SBT_UNIT ?= top
 SBT_FABRIC_TOP ?= sbt_fabric
 SBT_ENCODER_UNITS = sbt_frontend sbt_ingress sbt_filter sbt_sync sbt_sync_count sbt_ras sbt_bmap \
   sbt_evq sbt_bq sbt_backend sbt_addr sbt_jtc sbt_former sbt_packer
 
-ifneq ($(filter encoder encoder_flat,$(SBT_UNIT)),)
+ifeq ($(SBT_UNIT),enc_front)
+  export DESIGN_NAME = sbt_frontend
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
+  export CORE_UTILIZATION = 45
+else ifeq ($(SBT_UNIT),enc_back)
+  export DESIGN_NAME = sbt_enc_back
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
+  export CORE_UTILIZATION = 45
+else ifneq ($(filter encoder encoder_flat,$(SBT_UNIT)),)
   export DESIGN_NAME = sbt_encoder
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
   export CORE_UTILIZATION = 45
@@ -39,7 +48,7 @@ else ifeq ($(SBT_UNIT),fabric)
   export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
   export CORE_UTILIZATION = 30
 else
-  $(error SBT_UNIT must be encoder, encoder_flat, shell, top or fabric)
+  $(error SBT_UNIT must be enc_front, enc_back, encoder, encoder_flat, shell, top or fabric)
 endif
 
 export PLATFORM = asap7

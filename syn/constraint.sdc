@@ -11,48 +11,63 @@ create_clock -name clk_core -period $core_period [get_ports clk_core]
 set has_fabric [llength [get_ports -quiet clk_fabric]]
 if {$has_fabric} {
   create_clock -name clk_fabric -period $fabric_period [get_ports clk_fabric]
-  set_clock_groups -asynchronous -group {clk_core} -group {clk_fabric}
 }
 
-# PORT DOMAINS
+set design_name [get_name [current_design]]
+
+# PORT CLASSES
 # Retire, stall, trigger and timebase ports and the encoder side of each
 # FIFO belong to clk_core. Every other port belongs to clk_fabric when the
-# unit has that clock.
-set core_patterns {rst_core_n rt_* stall* trigger* time_* fifo_wr_* fifo_free* enc_* ovf_count_gray* hart_enable* fabric_reset*}
+# unit has that clock. Boundary ports join two layout units. Gray ports
+# carry a gray-coded count across the clocks. Configuration ports are
+# quasi-static.
+set core_patterns {rst_core_n rt_* stall* trigger* time_* fifo_wr_* fifo_free* enc_* ovf_count_gray*
+  hart_enable* fabric_reset* me_* bp_* evq_take* bq_take* back_idle* fe_idle* cfg_*}
+set boundary_patterns {time_count* fifo_wr_* fifo_free* enc_idle* hart_enable* fabric_reset* me_* bp_*
+  evq_take* bq_take* back_idle* fe_idle* trigger*}
+set gray_patterns {ovf_count_gray* time_gray*}
+set config_patterns {cfg_*}
 
-set core_inputs {}
-set core_outputs {}
-set fabric_inputs {}
-set fabric_outputs {}
+proc port_matches {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set classes {core_in core_out fabric_in fabric_out boundary_in boundary_out gray_in gray_out
+  config_in config_out}
+foreach class $classes {
+  set ports($class) {}
+}
 
 foreach port [get_ports *] {
   set name [get_name $port]
-  if {$name eq "clk_core" || $name eq "clk_fabric"} {
+  if {$name eq "clk_core" || $name eq "clk_fabric" || $name eq "rst_fabric_n"} {
     continue
   }
-  set core 1
-  if {$has_fabric} {
-    set core 0
-    foreach pattern $core_patterns {
-      if {[string match $pattern $name]} {
-        set core 1
-        break
-      }
-    }
+  if {$name eq "rst_core_n" && $has_fabric} {
+    continue
   }
-  set out [expr {[get_property $port direction] eq "output"}]
-  if {$core && $out} {
-    lappend core_outputs $port
-  } elseif {$core} {
-    lappend core_inputs $port
-  } elseif {$out} {
-    lappend fabric_outputs $port
+  set direction [expr {[get_property $port direction] eq "output" ? "out" : "in"}]
+  if {[port_matches $name $config_patterns]} {
+    set class config
+  } elseif {[port_matches $name $gray_patterns]} {
+    set class gray
+  } elseif {$design_name ne "sbt_top" && [port_matches $name $boundary_patterns]} {
+    set class boundary
+  } elseif {!$has_fabric || [port_matches $name $core_patterns]} {
+    set class core
   } else {
-    lappend fabric_inputs $port
+    set class fabric
   }
+  lappend ports(${class}_$direction) $port
 }
 
 # PORT DELAYS
+# Ports to the SoC get 30% of their clock's period outside the unit.
 proc constrain_ports {clock period inputs outputs} {
   if {[llength $inputs]} {
     set_input_delay -clock $clock -max [expr {0.30 * $period}] $inputs
@@ -64,21 +79,98 @@ proc constrain_ports {clock period inputs outputs} {
   }
 }
 
-constrain_ports clk_core $core_period $core_inputs $core_outputs
+constrain_ports clk_core $core_period $ports(core_in) $ports(core_out)
 if {$has_fabric} {
-  constrain_ports clk_fabric $fabric_period $fabric_inputs $fabric_outputs
+  constrain_ports clk_fabric $fabric_period $ports(fabric_in) $ports(fabric_out)
+}
+
+# BOUNDARY DELAYS
+# Every boundary port leaves a flop or reaches one through a short cone, so
+# each side gets 35% of the core period. The driver's output delay and the
+# receiver's input delay are both 65%, which together cover the period and
+# leave 30% for top-level wire and the two blocks' own clock insertion.
+set boundary_share 0.65
+if {[llength $ports(boundary_in)]} {
+  set_input_delay -clock clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_in)
+  set_input_delay -clock clk_core -min [expr {0.05 * $core_period}] $ports(boundary_in)
+}
+if {[llength $ports(boundary_out)]} {
+  set_output_delay -clock clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_out)
+  set_output_delay -clock clk_core -min 0 $ports(boundary_out)
+}
+
+# CROSSINGS
+# The clocks are asynchronous but are not cut as clock groups, because a
+# group would override the maximum delays below. The interface
+# specification allows a fabric to core frequency ratio of 0.4 to 2.5, at
+# which either clock can run at 1 GHz, so every gray-coded bus (FIFO
+# pointers, overflow counts, the trigger rings, the timestamp) is held to
+# one such period from its source flop to its first synchronizer flop. The
+# same bound covers any other path between the clocks, so a crossing that
+# nothing expects still shows up as a checked path.
+set gray_bound 1000
+set gray_syncs {*u_wr_ptr_sync*sync_meta* *u_rd_ptr_sync*sync_meta* *u_ovf_sync*sync_meta*
+  *u_trigger_sync*u_sync*sync_meta* *u_gray_sync*sync_meta*}
+
+if {$has_fabric} {
+  set_max_delay $gray_bound -ignore_clock_latency -from [get_clocks clk_core] -to [get_clocks clk_fabric]
+  set_max_delay $gray_bound -ignore_clock_latency -from [get_clocks clk_fabric] -to [get_clocks clk_core]
+
+  # A hold check between unrelated clock edges means nothing.
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_fabric]
+  set_false_path -hold -from [get_clocks clk_fabric] -to [get_clocks clk_core]
+
+  # Level synchronizers (enables, resets, busy) take one stable level, so
+  # their inputs have no delay requirement.
+  set level_syncs {}
+  foreach cell [get_cells -hierarchical -quiet *sync_meta*] {
+    if {![port_matches [get_full_name $cell] $gray_syncs]} {
+      lappend level_syncs $cell
+    }
+  }
+  if {[llength $level_syncs]} {
+    set_false_path -to $level_syncs
+  }
+
+  # The register file refuses configuration writes while a hart is
+  # enabled, and the encoder samples its configuration after its enable
+  # has crossed, so configuration needs no delay requirement.
+  set config_regs [get_cells -hierarchical -quiet *u_regs*sbt_reg_*]
+  if {[llength $config_regs]} {
+    set_false_path -from $config_regs -to [get_clocks clk_core]
+  }
+}
+
+# Configuration ports of a layout unit, for the same reason.
+if {[llength $ports(config_in)]} {
+  set_false_path -from $ports(config_in)
+}
+if {[llength $ports(config_out)]} {
+  set_false_path -to $ports(config_out)
+}
+
+# Gray ports of a layout unit split the gray bound. Each side gets 40%, and
+# the rest is left for top-level wire.
+set gray_port_bound [expr {0.40 * $gray_bound}]
+if {[llength $ports(gray_in)]} {
+  set_input_delay -clock clk_core 0 $ports(gray_in)
+  set_max_delay $gray_port_bound -from $ports(gray_in)
+  set_false_path -hold -from $ports(gray_in)
+}
+if {[llength $ports(gray_out)]} {
+  set_output_delay -clock clk_core 0 $ports(gray_out)
+  set_max_delay $gray_port_bound -ignore_clock_latency -to $ports(gray_out)
+  set_false_path -hold -to $ports(gray_out)
 }
 
 # RESETS
 # At the top level both resets are asserted asynchronously and released
-# through reset synchronizers, so their port paths are not timed. The
+# through reset synchronizers, so their port paths are not timed. An
 # encoder unit takes its reset from such a synchronizer, so there it stays
-# timed like any other input, flattened or not.
-set reset_ports [get_ports -quiet {rst_core_n rst_fabric_n}]
-set unit_name ""
-if {[info exists ::env(SBT_UNIT)]} {
-  set unit_name $::env(SBT_UNIT)
-}
-if {[llength $reset_ports] && ![string match "encoder*" $unit_name]} {
-  set_false_path -from $reset_ports
+# timed like any other input.
+if {$has_fabric} {
+  set reset_ports [get_ports -quiet {rst_core_n rst_fabric_n}]
+  if {[llength $reset_ports]} {
+    set_false_path -from $reset_ports
+  }
 }

@@ -1,4 +1,4 @@
-// Per-hart trace encoder, front end and back end split at the main and barrier queues.
+// Per-hart trace encoder, the front-end and back-end layout units.
 
 module sbt_encoder (
     clk_core,
@@ -73,7 +73,7 @@ module sbt_encoder (
   output wire enc_idle;
   output wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
 
-  // FRONT END TO QUEUES
+  // FRONT END TO BACK END
   wire sbt_enc_me_push;
   wire [SBT_ME_W-1:0] sbt_enc_me_entry;
   wire [SBT_BQ_PUSH_W-1:0] sbt_enc_bp_push;
@@ -81,15 +81,7 @@ module sbt_encoder (
   wire sbt_enc_evq_take;
   wire sbt_enc_bq_take;
   wire sbt_enc_fe_idle;
-
-  // QUEUES TO BACK END
-  wire sbt_enc_evq_valid;
-  wire [SBT_ME_W-1:0] sbt_enc_evq_entry;
-  wire sbt_enc_evq_pop;
-  wire sbt_enc_bq_valid;
-  wire [SBT_BP_W-1:0] sbt_enc_bq_payload;
-  wire sbt_enc_bq_pop;
-  wire sbt_enc_be_idle;
+  wire sbt_enc_back_idle;
 
   sbt_frontend u_frontend (
       .clk_core(clk_core),
@@ -128,51 +120,27 @@ module sbt_encoder (
       .ovf_count_gray(ovf_count_gray)
   );
 
-  sbt_evq u_evq (
-      .clk_core  (clk_core),
-      .rst_core_n(rst_core_n),
-      .clear     (fabric_reset),
-      .push      (sbt_enc_me_push),
-      .push_entry(sbt_enc_me_entry),
-      .pop       (sbt_enc_evq_pop),
-      .head_valid(sbt_enc_evq_valid),
-      .head_entry(sbt_enc_evq_entry),
-      .take      (sbt_enc_evq_take)
-  );
-
-  sbt_bq u_bq (
-      .clk_core    (clk_core),
-      .rst_core_n  (rst_core_n),
-      .clear       (fabric_reset),
-      .push        (sbt_enc_bp_push),
-      .push_data   (sbt_enc_bp_data),
-      .pop         (sbt_enc_bq_pop),
-      .head_valid  (sbt_enc_bq_valid),
-      .head_payload(sbt_enc_bq_payload),
-      .take        (sbt_enc_bq_take)
-  );
-
-  sbt_backend u_backend (
+  sbt_enc_back u_back (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
-      .evq_valid(sbt_enc_evq_valid),
-      .evq_entry(sbt_enc_evq_entry),
-      .evq_pop(sbt_enc_evq_pop),
-      .bq_valid(sbt_enc_bq_valid),
-      .bq_payload(sbt_enc_bq_payload),
-      .bq_pop(sbt_enc_bq_pop),
+      .me_push(sbt_enc_me_push),
+      .me_entry(sbt_enc_me_entry),
+      .bp_push(sbt_enc_bp_push),
+      .bp_data(sbt_enc_bp_data),
+      .evq_take(sbt_enc_evq_take),
+      .bq_take(sbt_enc_bq_take),
       .fifo_free(fifo_free),
       .fifo_wr_valid(fifo_wr_valid),
       .fifo_wr_data(fifo_wr_data),
       .fifo_wr_entry(fifo_wr_entry),
-      .be_idle(sbt_enc_be_idle)
+      .back_idle(sbt_enc_back_idle)
   );
 
   // The front end counts both queues' credits, so it is idle only when
   // every entry it wrote has been read.
-  assign enc_idle = sbt_enc_fe_idle && !sbt_enc_evq_valid && !sbt_enc_bq_valid && sbt_enc_be_idle;
+  assign enc_idle = sbt_enc_fe_idle && sbt_enc_back_idle;
 
 endmodule

@@ -1,0 +1,99 @@
+// Encoder back-end layout unit: both queues and the back end to the packer.
+
+module sbt_enc_back (
+    clk_core,
+    rst_core_n,
+    cfg_hart,
+    hart_enable,
+    fabric_reset,
+    me_push,
+    me_entry,
+    bp_push,
+    bp_data,
+    evq_take,
+    bq_take,
+    fifo_free,
+    fifo_wr_valid,
+    fifo_wr_data,
+    fifo_wr_entry,
+    back_idle
+);
+
+  // Shared include files declare more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  `include "sbt_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
+  input wire hart_enable;
+  input wire fabric_reset;
+  input wire me_push;
+  input wire [SBT_ME_W-1:0] me_entry;
+  input wire [SBT_BQ_PUSH_W-1:0] bp_push;
+  input wire [SBT_LANES*SBT_BP_W-1:0] bp_data;
+  output wire evq_take;
+  output wire bq_take;
+  input wire [SBT_FIFO_PTR_W:0] fifo_free;
+  output wire fifo_wr_valid;
+  output wire [SBT_WORD_W-1:0] fifo_wr_data;
+  output wire fifo_wr_entry;
+  output wire back_idle;
+
+  // QUEUES TO BACK END
+  wire sbt_eb_evq_valid;
+  wire [SBT_ME_W-1:0] sbt_eb_evq_entry;
+  wire sbt_eb_evq_pop;
+  wire sbt_eb_bq_valid;
+  wire [SBT_BP_W-1:0] sbt_eb_bq_payload;
+  wire sbt_eb_bq_pop;
+  wire sbt_eb_be_idle;
+
+  sbt_evq u_evq (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .clear     (fabric_reset),
+      .push      (me_push),
+      .push_entry(me_entry),
+      .pop       (sbt_eb_evq_pop),
+      .head_valid(sbt_eb_evq_valid),
+      .head_entry(sbt_eb_evq_entry),
+      .take      (evq_take)
+  );
+
+  sbt_bq u_bq (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .clear       (fabric_reset),
+      .push        (bp_push),
+      .push_data   (bp_data),
+      .pop         (sbt_eb_bq_pop),
+      .head_valid  (sbt_eb_bq_valid),
+      .head_payload(sbt_eb_bq_payload),
+      .take        (bq_take)
+  );
+
+  sbt_backend u_backend (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .cfg_hart(cfg_hart),
+      .hart_enable(hart_enable),
+      .fabric_reset(fabric_reset),
+      .evq_valid(sbt_eb_evq_valid),
+      .evq_entry(sbt_eb_evq_entry),
+      .evq_pop(sbt_eb_evq_pop),
+      .bq_valid(sbt_eb_bq_valid),
+      .bq_payload(sbt_eb_bq_payload),
+      .bq_pop(sbt_eb_bq_pop),
+      .fifo_free(fifo_free),
+      .fifo_wr_valid(fifo_wr_valid),
+      .fifo_wr_data(fifo_wr_data),
+      .fifo_wr_entry(fifo_wr_entry),
+      .be_idle(sbt_eb_be_idle)
+  );
+
+  assign back_idle = !sbt_eb_evq_valid && !sbt_eb_bq_valid && sbt_eb_be_idle;
+
+endmodule
