@@ -50,6 +50,10 @@ module sbt_enc_back (
   wire [SBT_BP_W-1:0] sbt_eb_bq_payload;
   wire sbt_eb_bq_pop;
   wire sbt_eb_be_idle;
+  wire sbt_eb_evq_take;
+  wire sbt_eb_bq_take;
+  reg sbt_eb_evq_take_q;
+  reg sbt_eb_bq_take_q;
 
   sbt_evq u_evq (
       .clk_core  (clk_core),
@@ -60,7 +64,7 @@ module sbt_enc_back (
       .pop       (sbt_eb_evq_pop),
       .head_valid(sbt_eb_evq_valid),
       .head_entry(sbt_eb_evq_entry),
-      .take      (evq_take)
+      .take      (sbt_eb_evq_take)
   );
 
   sbt_bq u_bq (
@@ -72,7 +76,7 @@ module sbt_enc_back (
       .pop         (sbt_eb_bq_pop),
       .head_valid  (sbt_eb_bq_valid),
       .head_payload(sbt_eb_bq_payload),
-      .take        (bq_take)
+      .take        (sbt_eb_bq_take)
   );
 
   sbt_backend u_backend (
@@ -93,6 +97,26 @@ module sbt_enc_back (
       .fifo_wr_entry(fifo_wr_entry),
       .be_idle(sbt_eb_be_idle)
   );
+
+  // CREDIT RETURN
+  // Takes reach the front end's credit counts a cycle late, so no pop
+  // path crosses the unit boundary. A fabric reset drops a take in flight
+  // because the front end refills its credits in that cycle.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_eb_evq_take_q <= 1'b0;
+      sbt_eb_bq_take_q  <= 1'b0;
+    end else if (fabric_reset) begin
+      sbt_eb_evq_take_q <= 1'b0;
+      sbt_eb_bq_take_q  <= 1'b0;
+    end else begin
+      sbt_eb_evq_take_q <= sbt_eb_evq_take;
+      sbt_eb_bq_take_q  <= sbt_eb_bq_take;
+    end
+  end
+
+  assign evq_take  = sbt_eb_evq_take_q;
+  assign bq_take   = sbt_eb_bq_take_q;
 
   assign back_idle = !sbt_eb_evq_valid && !sbt_eb_bq_valid && sbt_eb_be_idle;
 
