@@ -13,7 +13,7 @@ if {$has_fabric} {
   create_clock -name clk_fabric -period $fabric_period [get_ports clk_fabric]
 }
 
-set design_name [get_name [current_design]]
+set design_name [current_design]
 
 # PORT CLASSES
 # Retire, stall, trigger and timebase ports and the encoder side of each
