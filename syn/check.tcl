@@ -268,6 +268,59 @@ if {[llength $encoder_paths]} {
   }
 }
 
+# CROSSINGS
+# Every gray-coded bus is held to a maximum delay between the clocks. Its
+# check is listed by the first synchronizer stage that it reaches, or by
+# the unit port it leaves or enters. A unit with clk_fabric must show the
+# FIFO pointer, overflow count and trigger ring checks.
+set crossings {
+  "FIFO write pointer" {*u_wr_ptr_sync*sync_meta*} {} 1
+  "FIFO read pointer" {*u_rd_ptr_sync*sync_meta*} {} 1
+  "overflow count" {*u_ovf_sync*sync_meta*} {} 1
+  "trigger rings" {*u_trigger_sync*u_sync*sync_meta*} {} 1
+  "timestamp" {*u_gray_sync*sync_meta*} {time_gray*} 0
+  "overflow count port" {} {ovf_count_gray*} 0
+}
+set has_fabric [llength [get_clocks -quiet clk_fabric]]
+puts $report ""
+puts $report "gray bus maximum delays"
+foreach {label cell_pattern port_pattern required} $crossings {
+  set targets {}
+  if {$cell_pattern ne ""} {
+    set cells [get_cells -hierarchical -quiet $cell_pattern]
+    if {[llength $cells]} {
+      set targets [list -to $cells]
+    }
+  }
+  if {![llength $targets] && $port_pattern ne ""} {
+    set ports [get_ports -quiet $port_pattern]
+    if {[llength $ports]} {
+      set direction [get_property [lindex $ports 0] direction]
+      set targets [list [expr {$direction eq "output" ? "-to" : "-from"}] $ports]
+    }
+  }
+  if {![llength $targets]} {
+    if {$required && $has_fabric} {
+      puts $report [format "  %-22s missing" $label]
+      set failed 1
+    }
+    continue
+  }
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 {*}$targets]
+    if {![llength $paths]} {
+      puts $report [format "  %-22s %-3s no constrained path" $label $corner]
+      set failed 1
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $report [format "  %-22s %-3s worst slack %8.1f ps" $label $corner $slack]
+    if {$slack < 0} {
+      set failed 1
+    }
+  }
+}
+
 # ROUTING
 if {$stage ne "synth"} {
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt

@@ -82,6 +82,9 @@ module sbt_enc_fifo (
   wire [              PTR_W-1:0] sbt_fifo_rd_next;
   wire [SBT_FAB_OVF_COUNT_W-1:0] sbt_fifo_rd_ovf_bin;
   wire [              PTR_W-1:0] sbt_fifo_wr_free_words;
+  wire [              PTR_W-1:0] sbt_fifo_wr_ptr_inc;
+  wire [              PTR_W-1:0] sbt_fifo_wr_free_hold;
+  wire [              PTR_W-1:0] sbt_fifo_wr_free_step;
   wire [     SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
   wire [         RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
   wire [         RAM_ADDR_W-1:0] sbt_fifo_rd_addr;
@@ -229,8 +232,15 @@ module sbt_enc_fifo (
 
   assign sbt_fifo_wr_accept = sbt_fifo_wr_active & fifo_wr_valid &
       (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
-  assign sbt_fifo_wr_next = sbt_fifo_wr_ptr + {{(PTR_W - 1) {1'b0}}, sbt_fifo_wr_accept};
-  assign sbt_fifo_wr_free_words = DEPTH - (sbt_fifo_wr_next - sbt_fifo_wr_rd_ptr);
+
+  // Both outcomes of a write are formed from registered state, so the
+  // encoder's write valid, which arrives late from the other layout unit,
+  // only selects between them.
+  assign sbt_fifo_wr_ptr_inc = sbt_fifo_wr_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
+  assign sbt_fifo_wr_free_hold = DEPTH - (sbt_fifo_wr_ptr - sbt_fifo_wr_rd_ptr);
+  assign sbt_fifo_wr_free_step = DEPTH - (sbt_fifo_wr_ptr_inc - sbt_fifo_wr_rd_ptr);
+  assign sbt_fifo_wr_next = sbt_fifo_wr_accept ? sbt_fifo_wr_ptr_inc : sbt_fifo_wr_ptr;
+  assign sbt_fifo_wr_free_words = sbt_fifo_wr_accept ? sbt_fifo_wr_free_step : sbt_fifo_wr_free_hold;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
