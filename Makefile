@@ -46,7 +46,7 @@ FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   $(shell sed -n 's/^\(formal-[A-Za-z0-9_-]*\)[ \t]*:.*/\1/p' formal/formal.mk 2>/dev/null))
 
 .PHONY: help ci lint test elab formal mutants mutants-ci coverage cells format format-check FORCE \
-  synth pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
+  synth synth-units pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
 	@echo "make ci          lint, test, elab, coverage, formal and the mutants of MUTANT_UNITS"
@@ -58,7 +58,8 @@ help:
 	@echo "make mutants     every mutant of dv/mutants/mutants.csv"
 	@echo "make coverage    line, branch and cover point coverage over the CI list"
 	@echo "make synth       full-size synthesis and timing (needs FLOW_HOME)"
-	@echo "make pnr         layout of one encoder, then of the fabric side (needs FLOW_HOME)"
+	@echo "make synth-units synthesis and timing of the two encoder layout units (needs FLOW_HOME)"
+	@echo "make pnr         layout of the encoder front end, back end and fabric side (needs FLOW_HOME)"
 	@echo "make cells       generic Yosys cell count of each encoder unit"
 	@echo "make format      Verible formatting of rtl/ and dv/ in place"
 
@@ -303,9 +304,12 @@ synth-%: flow-home
 	@$(call FLOW_TIMES,$*/1_*.log)
 	@$(call FLOW_CHECK,$*,synth)
 
-# The encoder is laid out flattened, from the netlist that make synth
-# times, because the kept unit boundaries lengthen its paths.
-PNR_UNITS := encoder_flat fabric
+# The encoder is laid out as its two layout units, each timed alone with
+# the SDC's boundary delays, and the fabric side at two harts beside them.
+PNR_UNITS := enc_front enc_back fabric
+
+# Both encoder layout units alone, with their boundary delays.
+synth-units: synth-enc_front synth-enc_back
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
