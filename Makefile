@@ -313,5 +313,18 @@ pnr-%: flow-home
 	$(FLOW_MAKE) SBT_UNIT=$*
 	$(call FLOW_CHECK,$*,final)
 
+# SIGN-OFF REPORTS
+# pnr-report prints the slack, size, DRC and run time table of the layout
+# units and fails on any unit that has not been laid out. gls runs the
+# synthesized netlists in Icarus (needs FLOW_HOME for the cell models).
+PNR_REPORT_UNITS ?= $(PNR_UNITS)
+
+.PHONY: pnr-report
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --work $(SYN_DIR) $(PNR_REPORT_UNITS)
+
+$(eval $(call fragment,dv/gls/gls.mk,gls))
+
 clean:
 	rm -rf $(BUILD_DIR)
