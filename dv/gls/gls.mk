@@ -46,12 +46,12 @@ gls-encoder: flow-home $(TB_DIR)/retire/$(GLS_PROG).rt
 	$(PYTHON) dv/gls/gls_stream.py stimulus --retire $(TB_DIR)/retire/$(GLS_PROG).rt --cfg $(GLS_CFG) \
 	  --groups $(GLS_GROUPS) --seed $(GLS_SEED) --out-dir $(GLS_ENCODER_DIR)/run || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -I$(GLS_ENCODER_DIR) -s tb_gls_encoder -o $(GLS_ENCODER_DIR)/tb.vvp \
-	  $(GLS_ENCODER_TB) $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_ENCODER_NETLIST) \
+	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_ENCODER_NETLIST) \
 	  > $(GLS_ENCODER_DIR)/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GLS_ENCODER_DIR)/build.log | tail -20; echo "FAIL: gls-encoder build"; exit 1; }; \
 	built=$$(date +%s); \
 	$(VVP) -n $(GLS_ENCODER_DIR)/tb.vvp +out_dir=$(GLS_ENCODER_DIR)/run/ \
-	  $$(cat $(GLS_ENCODER_DIR)/run/plusargs) > $(GLS_ENCODER_DIR)/sim.log 2>&1; \
+	  $$(cat $(GLS_ENCODER_DIR)/run/hart0.plusargs) > $(GLS_ENCODER_DIR)/sim.log 2>&1; \
 	grep -E 'ERROR|flop unknown|reset flops|groups driven' $(GLS_ENCODER_DIR)/sim.log | head -30; \
 	grep -q '^PASS: ' $(GLS_ENCODER_DIR)/sim.log \
 	  || { echo "FAIL: gls-encoder simulation, see $(GLS_ENCODER_DIR)/sim.log"; exit 1; }; \

@@ -63,28 +63,28 @@ def stimulus(args):
     os.makedirs(args.out_dir, exist_ok=True)
     groups = [model_records.Group(cycle, (args.time_base + cycle // 2) & MASK64, group)
               for cycle, group in planned]
-    with open(os.path.join(args.out_dir, "hart0.rec"), "w") as handle:
+    with open(os.path.join(args.out_dir, f"hart{args.hart}.rec"), "w") as handle:
         model_records.write_groups(groups, handle)
 
     # Every group is admitted because the FIFO never fills and the groups
     # start long after the enable. The first session after power-on opens
-    # with a restart, and the disable after the last group gives the stop
-    # marker.
+    # with a restart, and the disable or flush after the last group gives
+    # the stop marker.
     last_cycle = groups[-1].cycle
     decisions = [(0, "R")] + [(group.cycle, "A") for group in groups] + [(last_cycle + 1, "S")]
-    with open(os.path.join(args.out_dir, "hart0.dec"), "w") as handle:
+    with open(os.path.join(args.out_dir, f"hart{args.hart}.dec"), "w") as handle:
         model_records.write_decisions(decisions, handle)
 
     plusargs = [
-        f"+cfg_hart={tb_config.hart_cfg(fields):x}",
+        f"+cfg_hart{args.hart}={tb_config.hart_cfg(fields):x}",
         f"+sync_per={fields['sync_per']}",
         f"+time_base={args.time_base:x}",
-        f"+last_cycle={last_cycle}",
+        f"+last_cycle{args.hart}={last_cycle}",
     ]
-    with open(os.path.join(args.out_dir, "plusargs"), "w") as handle:
+    with open(os.path.join(args.out_dir, f"hart{args.hart}.plusargs"), "w") as handle:
         handle.write("\n".join(plusargs) + "\n")
     instructions = sum(record.count for group in groups for record in group.records)
-    print(f"{len(groups)} groups, {sum(len(group.records) for group in groups)} records, "
+    print(f"hart {args.hart}: {len(groups)} groups, {sum(len(group.records) for group in groups)} records, "
           f"{instructions} instructions, cycles {groups[0].cycle} to {last_cycle}")
 
 
@@ -149,6 +149,7 @@ def main():
     make = commands.add_parser("stimulus", help="drive log, decision log and plusargs")
     make.add_argument("--retire", required=True)
     make.add_argument("--cfg", required=True)
+    make.add_argument("--hart", type=int, default=0)
     make.add_argument("--groups", type=int, required=True)
     make.add_argument("--seed", type=int, default=1)
     make.add_argument("--bubble-percent", type=int, default=15)

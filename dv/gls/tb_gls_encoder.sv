@@ -10,6 +10,7 @@ module tb_gls_encoder;
   localparam CORE_HALF_PS = 833;
   localparam RESET_CYCLES = 8;
   localparam ENABLE_CYCLE = 16;
+  localparam ENABLE_MARGIN = 32;  // the drive log takes every group as admitted
   localparam KNOWN_CYCLE = 4;  // outputs must be known this long after the reset release
   localparam DRAIN_LIMIT = 20000;
   localparam LINE_W = 8 * 256;
@@ -20,21 +21,21 @@ module tb_gls_encoder;
   reg clk_core = 1'b0;
   reg rst_core_n = 1'b1;
   reg fabric_reset = 1'b1;
-  integer cycle = -1;  // core cycles since the reset release
+  reg signed [31:0] cycle = -1;  // core cycles since the reset release
 
   always #(CORE_HALF_PS) clk_core = ~clk_core;
 
   // DUT PORTS
-  reg [SBT_LANES-1:0] rt_valid;
-  reg [SBT_LANES*SBT_ADDR_W-1:0] rt_start;
-  reg [SBT_LANES*SBT_COUNT_W-1:0] rt_count;
-  reg [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
-  reg [SBT_LANES*SBT_KIND_W-1:0] rt_kind;
-  reg [SBT_LANES-1:0] rt_taken;
-  reg [SBT_LANES*SBT_ADDR_W-1:0] rt_target;
-  reg [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
-  reg [SBT_LANES*SBT_CTX_W-1:0] rt_context;
-  reg [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  wire [SBT_LANES-1:0] rt_valid;
+  wire [SBT_LANES*SBT_ADDR_W-1:0] rt_start;
+  wire [SBT_LANES*SBT_COUNT_W-1:0] rt_count;
+  wire [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
+  wire [SBT_LANES*SBT_KIND_W-1:0] rt_kind;
+  wire [SBT_LANES-1:0] rt_taken;
+  wire [SBT_LANES*SBT_ADDR_W-1:0] rt_target;
+  wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
+  wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
+  wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
   reg [SBT_TIME_W-1:0] time_count;
   reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
   reg [SBT_SYNC_PER_PACKETS_WIDTH-1:0] cfg_sync_per;
@@ -85,14 +86,8 @@ module tb_gls_encoder;
 
   // RUN STATE
   integer errors = 0;
-  integer groups_driven = 0;
   integer words_written = 0;
-  integer records_fd;
   integer words_fd;
-  reg [LINE_W-1:0] line;
-  reg line_valid = 1'b0;
-  integer next_cycle;
-  reg [SBT_TIME_W-1:0] next_timebase;
   reg [SBT_TIME_W-1:0] time_base;
   integer last_cycle;
   reg [1023:0] out_dir;
@@ -112,136 +107,33 @@ module tb_gls_encoder;
   integer reset_flops;
   `include "reset_flops.svh"
 
-  // RECORDS FILE
-  task read_line;
-    begin
-      line_valid = 1'b0;
-      while (!line_valid && !$feof(
-          records_fd
-      )) begin
-        line = 0;
-        if ($fgets(line, records_fd) > 0 && line[LINE_W-1:LINE_W-8] == 0 && line != 0) begin
-          line_valid = 1'b1;
-        end
-      end
-    end
-  endtask
-
-  function [7:0] first_char;
-    input [LINE_W-1:0] text;
-    integer i;
-    begin
-      first_char = 0;
-      for (i = LINE_W / 8 - 1; i >= 0; i = i - 1) begin
-        if (first_char == 0 && text[8*i+:8] != 0) first_char = text[8*i+:8];
-      end
-    end
-  endfunction
-
-  task read_group_header;
-    begin
-      next_cycle = -1;
-      if (line_valid) begin
-        if (first_char(
-                line
-            ) != "G" || $sscanf(
-                line, "G %d %h", next_cycle, next_timebase
-            ) != 2) begin
-          fail("records file: expected a G line");
-          next_cycle = -1;
-        end
-        read_line;
-      end
-    end
-  endtask
-
-  // LANES
-  // Unused lanes carry varying values, which the encoder must ignore.
-  task clear_lanes;
-    integer lane;
-    begin
-      rt_valid = 0;
-      for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
-        rt_start[lane*SBT_ADDR_W+:SBT_ADDR_W]  = {$random, $random};
-        rt_target[lane*SBT_ADDR_W+:SBT_ADDR_W] = {$random, $random};
-      end
-      rt_count = 0;
-      rt_size = 0;
-      rt_kind = 0;
-      rt_taken = 0;
-      rt_priv = 0;
-      rt_context = 0;
-      rt_cause = 0;
-    end
-  endtask
-
-  task drive_group;
-    integer lane;
-    reg [SBT_ADDR_W-1:0] start;
-    reg [SBT_ADDR_W-1:0] target;
-    integer count;
-    integer size;
-    integer kind;
-    integer taken;
-    integer priv;
-    reg [SBT_CTX_W-1:0] context_id;
-    reg [SBT_CAUSE_W-1:0] cause;
-    begin
-      if (next_timebase !== time_count) fail("drive log timebase differs from the bench timebase");
-      lane = 0;
-      while (line_valid && first_char(
-          line
-      ) == "R") begin
-        if ($sscanf(
-                line,
-                "R %h %d %d %d %d %h %d %h %h",
-                start,
-                count,
-                size,
-                kind,
-                taken,
-                target,
-                priv,
-                context_id,
-                cause
-            ) != 9 || lane >= SBT_LANES) begin
-          fail("records file: bad R line");
-        end else begin
-          rt_valid[lane] = 1'b1;
-          rt_start[lane*SBT_ADDR_W+:SBT_ADDR_W] = start;
-          rt_count[lane*SBT_COUNT_W+:SBT_COUNT_W] = count;
-          rt_size[lane*SBT_SIZE_W+:SBT_SIZE_W] = size;
-          rt_kind[lane*SBT_KIND_W+:SBT_KIND_W] = kind;
-          rt_taken[lane] = taken;
-          rt_target[lane*SBT_ADDR_W+:SBT_ADDR_W] = target;
-          rt_priv[lane*SBT_PRIV_W+:SBT_PRIV_W] = priv;
-          rt_context[lane*SBT_CTX_W+:SBT_CTX_W] = context_id;
-          rt_cause[lane*SBT_CAUSE_W+:SBT_CAUSE_W] = cause;
-        end
-        lane = lane + 1;
-        read_line;
-      end
-      if (lane == 0) fail("records file: group without records");
-      groups_driven = groups_driven + 1;
-    end
-  endtask
-
   // TIMEBASE AND LANES
-  // Inputs change at the falling edge, half a cycle ahead of the sampling
-  // edge of cycle + 1.
-  always @(posedge clk_core) if (rst_core_n === 1'b1) cycle <= cycle + 1;
-
-  always @(negedge clk_core) begin
-    time_count = time_base + ((cycle + 1) >> 1);
-    clear_lanes;
-    if (next_cycle >= 0 && cycle + 1 == next_cycle) begin
-      drive_group;
-      read_group_header;
-    end else if (next_cycle >= 0 && cycle + 1 > next_cycle) begin
-      fail("records file: group cycles out of order");
-      next_cycle = -1;
+  // The timebase steps every second cycle. It is set one edge ahead, so
+  // that at each sampling edge it holds the value that the drive log gives.
+  always @(posedge clk_core) begin
+    if (rst_core_n === 1'b1) begin
+      cycle <= cycle + 1;
+      time_count <= time_base + ((cycle + 2) >> 1);
     end
   end
+
+  sbt_gls_replay #(
+      .HART(0)
+  ) replay (
+      .clk       (clk_core),
+      .cycle     (cycle),
+      .time_count(time_count),
+      .rt_valid  (rt_valid),
+      .rt_start  (rt_start),
+      .rt_count  (rt_count),
+      .rt_size   (rt_size),
+      .rt_kind   (rt_kind),
+      .rt_taken  (rt_taken),
+      .rt_target (rt_target),
+      .rt_priv   (rt_priv),
+      .rt_context(rt_context),
+      .rt_cause  (rt_cause)
+  );
 
   // OUTPUT CHECKS
   always @(posedge clk_core) begin
@@ -264,20 +156,15 @@ module tb_gls_encoder;
 
   initial begin
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
-    if (!$value$plusargs("cfg_hart=%h", cfg_hart)) fail("no +cfg_hart");
+    if (!$value$plusargs("cfg_hart0=%h", cfg_hart)) fail("no +cfg_hart0");
     if (!$value$plusargs("sync_per=%d", cfg_sync_per)) fail("no +sync_per");
     if (!$value$plusargs("time_base=%h", time_base)) fail("no +time_base");
-    if (!$value$plusargs("last_cycle=%d", last_cycle)) fail("no +last_cycle");
-    records_fd = $fopen({out_dir, "hart0.rec"}, "r");
-    words_fd   = $fopen({out_dir, "words.txt"}, "w");
-    if (records_fd == 0 || words_fd == 0) begin
-      $display("FAIL: cannot open hart0.rec or words.txt in %0s", out_dir);
-      $finish;
-    end
-    read_line;
-    read_group_header;
-    clear_lanes;
+    if (!$value$plusargs("last_cycle0=%d", last_cycle)) fail("no +last_cycle0");
+    words_fd = $fopen({out_dir, "words.txt"}, "w");
+    if (words_fd == 0) fail("cannot write words.txt");
     time_count = time_base;
+    if (replay.first_cycle <= ENABLE_CYCLE + ENABLE_MARGIN)
+      fail("first group too close to the enable");
 
     // RESET
     // The reset falls at 1 ps, so that the asynchronous resets see an edge.
@@ -320,10 +207,11 @@ module tb_gls_encoder;
     if (enc_idle !== 1'b1) fail("enc_idle not raised after the disable");
     repeat (8) @(posedge clk_core);
     if (fifo_wr_valid !== 1'b0 || enc_idle !== 1'b1) fail("encoder active after enc_idle");
-    if (next_cycle >= 0 || line_valid) fail("records file not driven to its end");
+    if (!replay.finished) fail("records file not driven to its end");
+    errors = errors + replay.errors;
     $fclose(words_fd);
-    $display("%0d groups driven, %0d words written, %0d cycles", groups_driven, words_written,
-             cycle);
+    $display("%0d groups driven, %0d words written, %0d cycles", replay.groups_driven,
+             words_written, cycle);
     if (errors == 0) $display("PASS: gate-level replay simulation");
     else $display("FAIL: gate-level replay simulation, %0d errors", errors);
     $finish;

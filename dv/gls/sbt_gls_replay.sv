@@ -1,0 +1,208 @@
+`timescale 1ps / 1ps
+
+module sbt_gls_replay #(
+    parameter HART = 0
+) (
+    clk,
+    cycle,
+    time_count,
+    rt_valid,
+    rt_start,
+    rt_count,
+    rt_size,
+    rt_kind,
+    rt_taken,
+    rt_target,
+    rt_priv,
+    rt_context,
+    rt_cause
+);
+
+  // Shared include files declare more constants than the bench uses.
+  `include "sbt_defs.vh"
+
+  localparam LINE_W = 8 * 256;
+
+  input wire clk;
+  input wire [31:0] cycle;  // core cycles since the reset release, -1 before
+  input wire [SBT_TIME_W-1:0] time_count;
+  output reg [SBT_LANES-1:0] rt_valid;
+  output reg [SBT_LANES*SBT_ADDR_W-1:0] rt_start;
+  output reg [SBT_LANES*SBT_COUNT_W-1:0] rt_count;
+  output reg [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
+  output reg [SBT_LANES*SBT_KIND_W-1:0] rt_kind;
+  output reg [SBT_LANES-1:0] rt_taken;
+  output reg [SBT_LANES*SBT_ADDR_W-1:0] rt_target;
+  output reg [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
+  output reg [SBT_LANES*SBT_CTX_W-1:0] rt_context;
+  output reg [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+
+  // STATE
+  integer errors = 0;
+  integer groups_driven = 0;
+  integer first_cycle = -1;
+  reg finished = 1'b0;
+  integer records_fd;
+  reg [LINE_W-1:0] line;
+  reg line_valid = 1'b0;
+  integer next_cycle = -1;
+  reg [SBT_TIME_W-1:0] next_timebase;
+  reg [1023:0] out_dir;
+  reg [1023:0] path;
+  integer fields;
+
+  task fail;
+    input [LINE_W-1:0] message;
+    begin
+      errors = errors + 1;
+      if (errors <= 20) $display("[%0t] ERROR: hart %0d: %0s", $time, HART, message);
+    end
+  endtask
+
+  // RECORDS FILE
+  // The drive log of the model (G and R lines) is read one line ahead.
+  task read_line;
+    begin
+      line_valid = 1'b0;
+      while (!line_valid && !$feof(
+          records_fd
+      )) begin
+        line = 0;
+        if ($fgets(line, records_fd) > 0 && line[LINE_W-1:LINE_W-8] == 0 && line != 0)
+          line_valid = 1'b1;
+      end
+    end
+  endtask
+
+  function [7:0] first_char;
+    input [LINE_W-1:0] text;
+    integer i;
+    begin
+      first_char = 0;
+      for (i = LINE_W / 8 - 1; i >= 0; i = i - 1) begin
+        if (first_char == 0 && text[8*i+:8] != 0) first_char = text[8*i+:8];
+      end
+    end
+  endfunction
+
+  task read_group_header;
+    begin
+      next_cycle = -1;
+      if (line_valid) begin
+        fields = 0;
+        if (first_char(line) == "G") fields = $sscanf(line, "G %d %h", next_cycle, next_timebase);
+        if (fields != 2) begin
+          fail("records file: expected a G line");
+          next_cycle = -1;
+        end
+        read_line;
+      end
+      if (next_cycle < 0) finished = 1'b1;
+    end
+  endtask
+
+  // LANES
+  // Unused lanes carry varying values, which the encoder must ignore.
+  task clear_lanes;
+    integer lane;
+    begin
+      rt_valid = 0;
+      for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+        rt_start[lane*SBT_ADDR_W+:SBT_ADDR_W]  = {$random, $random};
+        rt_target[lane*SBT_ADDR_W+:SBT_ADDR_W] = {$random, $random};
+      end
+      rt_count = 0;
+      rt_size = 0;
+      rt_kind = 0;
+      rt_taken = 0;
+      rt_priv = 0;
+      rt_context = 0;
+      rt_cause = 0;
+    end
+  endtask
+
+  task drive_group;
+    integer lane;
+    reg [SBT_ADDR_W-1:0] start;
+    reg [SBT_ADDR_W-1:0] target;
+    integer count;
+    integer size;
+    integer kind;
+    integer taken;
+    integer priv;
+    reg [SBT_CTX_W-1:0] context_id;
+    reg [SBT_CAUSE_W-1:0] cause;
+    begin
+      if (next_timebase !== time_count) fail("drive log timebase differs from the bench timebase");
+      lane = 0;
+      while (line_valid && first_char(
+          line
+      ) == "R") begin
+        fields = $sscanf(
+            line,
+            "R %h %d %d %d %d %h %d %h %h",
+            start,
+            count,
+            size,
+            kind,
+            taken,
+            target,
+            priv,
+            context_id,
+            cause
+        );
+        if (fields != 9 || lane >= SBT_LANES) begin
+          fail("records file: bad R line");
+        end else begin
+          rt_valid[lane] = 1'b1;
+          rt_start[lane*SBT_ADDR_W+:SBT_ADDR_W] = start;
+          rt_count[lane*SBT_COUNT_W+:SBT_COUNT_W] = count;
+          rt_size[lane*SBT_SIZE_W+:SBT_SIZE_W] = size;
+          rt_kind[lane*SBT_KIND_W+:SBT_KIND_W] = kind;
+          rt_taken[lane] = taken;
+          rt_target[lane*SBT_ADDR_W+:SBT_ADDR_W] = target;
+          rt_priv[lane*SBT_PRIV_W+:SBT_PRIV_W] = priv;
+          rt_context[lane*SBT_CTX_W+:SBT_CTX_W] = context_id;
+          rt_cause[lane*SBT_CAUSE_W+:SBT_CAUSE_W] = cause;
+        end
+        lane = lane + 1;
+        read_line;
+      end
+      if (lane == 0) fail("records file: group without records");
+      groups_driven = groups_driven + 1;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
+    $sformat(path, "%0shart%0d.rec", out_dir, HART);
+    records_fd = $fopen(path, "r");
+    if (records_fd == 0) begin
+      fail("cannot open its records file");
+      finished = 1'b1;
+    end else begin
+      read_line;
+      read_group_header;
+      first_cycle = next_cycle;
+    end
+    clear_lanes;
+  end
+
+  // Inputs change at the falling edge, half a cycle ahead of the sampling
+  // edge of cycle + 1.
+  integer sampling_cycle;
+
+  always @(negedge clk) begin
+    sampling_cycle = cycle + 1;
+    clear_lanes;
+    if (next_cycle >= 0 && sampling_cycle == next_cycle) begin
+      drive_group;
+      read_group_header;
+    end else if (next_cycle >= 0 && sampling_cycle > next_cycle) begin
+      fail("records file: group cycles out of order");
+      next_cycle = -1;
+      finished   = 1'b1;
+    end
+  end
+
+endmodule
