@@ -141,6 +141,25 @@ def image(args):
     print(f"{len(words)} words, {len(data)} bytes, {len(output) // 512} segments")
 
 
+def window(args):
+    data = bytearray()
+    with open(args.words) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip():
+                continue
+            try:
+                data += int(line, 16).to_bytes(4, "little")
+            except (ValueError, OverflowError):
+                sys.exit(f"error: {args.words}:{number}: expected one 32-bit hex word")
+    if not data or len(data) % 512:
+        sys.exit(f"error: {len(data)} bytes read back, not a whole number of segments")
+    if args.change_byte:
+        data[len(data) // 2] ^= 0x80
+    with open(args.output, "wb") as handle:
+        handle.write(data)
+    print(f"{len(data)} bytes, {len(data) // 512} segments")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Replay stimulus and sink image of the "
                                      "gate-level encoder run.")
@@ -162,11 +181,13 @@ def main():
     sink.add_argument("--change-byte", action="store_true", help="flip bit 7 of the middle byte")
     sink.add_argument("-o", "--output", required=True)
 
+    readback = commands.add_parser("window", help="sink image from the buffer read back over APB")
+    readback.add_argument("--words", required=True)
+    readback.add_argument("--change-byte", action="store_true", help="flip bit 7 of the middle byte")
+    readback.add_argument("-o", "--output", required=True)
+
     args = parser.parse_args()
-    if args.command == "stimulus":
-        stimulus(args)
-    else:
-        image(args)
+    {"stimulus": stimulus, "image": image, "window": window}[args.command](args)
 
 
 if __name__ == "__main__":

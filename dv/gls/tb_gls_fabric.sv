@@ -1,0 +1,347 @@
+`timescale 1ps / 1ps
+
+module tb_gls_fabric;
+
+  // Shared include files declare more constants than the bench uses.
+  `include "sbt_defs.vh"
+  `include "sbt_regs.vh"
+  `include "sbt_fab_defs.vh"
+
+  localparam HARTS = 2;
+  localparam BUF_BYTES = 16384;
+  localparam CORE_HALF_PS = 833;
+  localparam FABRIC_HALF_PS = 1250;
+  localparam RESET_CYCLES = 8;
+  localparam ENABLE_MARGIN = 64;  // the drive logs take every group as admitted
+  localparam IDLE_POLLS = 4000;
+  localparam READY_LIMIT = 100;
+  localparam SEGMENT_BYTES = 512;
+  localparam [SBT_FAB_APB_ADDR_W-1:0] WINDOW_BASE = 1 << SBT_FAB_WINDOW_ADDR_W;
+  localparam [31:0] CTRL_EN = 1 << SBT_CTRL_EN_LSB;
+  localparam [31:0] CTRL_FLUSH = 1 << SBT_CTRL_FLUSH_LSB;
+  localparam [31:0] HART_EN_ALL = (1 << HARTS) - 1;
+
+  // CLOCKS AND RESETS
+  reg clk_core = 1'b0;
+  reg clk_fabric = 1'b0;
+  reg rst_core_n = 1'b1;
+  reg rst_fabric_n = 1'b1;
+  reg signed [31:0] cycle = -1;  // core cycles since the reset release
+
+  always #(CORE_HALF_PS) clk_core = ~clk_core;
+  always #(FABRIC_HALF_PS) clk_fabric = ~clk_fabric;
+
+  // TIMEBASE
+  // The count steps every second core cycle and is set one edge ahead, so
+  // that at each sampling edge it holds the value that the drive logs give.
+  reg  [SBT_TIME_W-1:0] time_base;
+  reg  [SBT_TIME_W-1:0] time_binary;
+  wire [SBT_TIME_W-1:0] time_gray = time_binary ^ (time_binary >> 1);
+
+  always @(posedge clk_core) begin
+    if (rst_core_n === 1'b1) begin
+      cycle <= cycle + 1;
+      time_binary <= time_base + ((cycle + 2) >> 1);
+    end
+  end
+
+  // RETIRE LANES
+  wire [HARTS*SBT_LANES-1:0] rt_valid;
+  wire [HARTS*SBT_LANES*SBT_ADDR_W-1:0] rt_start;
+  wire [HARTS*SBT_LANES*SBT_COUNT_W-1:0] rt_count;
+  wire [HARTS*SBT_LANES*SBT_SIZE_W-1:0] rt_size;
+  wire [HARTS*SBT_LANES*SBT_KIND_W-1:0] rt_kind;
+  wire [HARTS*SBT_LANES-1:0] rt_taken;
+  wire [HARTS*SBT_LANES*SBT_ADDR_W-1:0] rt_target;
+  wire [HARTS*SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
+  wire [HARTS*SBT_LANES*SBT_CTX_W-1:0] rt_context;
+  wire [HARTS*SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+
+  genvar hart;
+  generate
+    for (hart = 0; hart < HARTS; hart = hart + 1) begin : g_replay
+      sbt_gls_replay #(
+          .HART(hart)
+      ) replay (
+          .clk       (clk_core),
+          .cycle     (cycle),
+          .time_count(time_binary),
+          .rt_valid  (rt_valid[hart*SBT_LANES+:SBT_LANES]),
+          .rt_start  (rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_count  (rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
+          .rt_size   (rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
+          .rt_kind   (rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
+          .rt_taken  (rt_taken[hart*SBT_LANES+:SBT_LANES]),
+          .rt_target (rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_priv   (rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
+          .rt_context(rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
+          .rt_cause  (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W])
+      );
+    end
+  endgenerate
+
+  // DUT
+  // sbt_top with RTL encoders and the fabric side as a netlist. The AXI
+  // port is idle in an on-chip buffer session, so its inputs are tied.
+  reg [SBT_FAB_APB_ADDR_W-1:0] paddr = 0;
+  reg psel = 1'b0;
+  reg penable = 1'b0;
+  reg pwrite = 1'b0;
+  reg [SBT_FAB_APB_DATA_W-1:0] pwdata = 0;
+  reg [SBT_FAB_APB_STRB_W-1:0] pstrb = 0;
+  wire [SBT_FAB_APB_DATA_W-1:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire [HARTS-1:0] stall;
+  wire [HARTS-1:0] trigger;
+  wire awvalid;
+  wire [SBT_FAB_AXI_ADDR_W-1:0] awaddr;
+  wire [SBT_FAB_AXI_LEN_W-1:0] awlen;
+  wire [SBT_FAB_AXI_SIZE_W-1:0] awsize;
+  wire [SBT_FAB_AXI_BURST_W-1:0] awburst;
+  wire [SBT_FAB_AXI_ID_W-1:0] awid;
+  wire [SBT_FAB_AXI_CACHE_W-1:0] awcache;
+  wire [SBT_FAB_AXI_PROT_W-1:0] awprot;
+  wire wvalid;
+  wire [SBT_FAB_AXI_DATA_W-1:0] wdata;
+  wire [SBT_FAB_AXI_STRB_W-1:0] wstrb;
+  wire wlast;
+  wire bready;
+
+  sbt_top #(
+      .NUM_HARTS(HARTS),
+      .BUF_BYTES(BUF_BYTES)
+  ) dut (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .clk_fabric  (clk_fabric),
+      .rst_fabric_n(rst_fabric_n),
+      .rt_valid    (rt_valid),
+      .rt_start    (rt_start),
+      .rt_count    (rt_count),
+      .rt_size     (rt_size),
+      .rt_kind     (rt_kind),
+      .rt_taken    (rt_taken),
+      .rt_target   (rt_target),
+      .rt_priv     (rt_priv),
+      .rt_context  (rt_context),
+      .rt_cause    (rt_cause),
+      .stall       (stall),
+      .trigger     (trigger),
+      .time_gray   (time_gray),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       ({SBT_FAB_APB_PROT_W{1'b0}}),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .awvalid     (awvalid),
+      .awready     (1'b1),
+      .awaddr      (awaddr),
+      .awlen       (awlen),
+      .awsize      (awsize),
+      .awburst     (awburst),
+      .awid        (awid),
+      .awcache     (awcache),
+      .awprot      (awprot),
+      .wvalid      (wvalid),
+      .wready      (1'b1),
+      .wdata       (wdata),
+      .wstrb       (wstrb),
+      .wlast       (wlast),
+      .bvalid      (1'b0),
+      .bready      (bready),
+      .bresp       ({SBT_FAB_AXI_RESP_W{1'b0}}),
+      .bid         ({SBT_FAB_AXI_ID_W{1'b0}})
+  );
+
+  // RUN STATE
+  integer errors = 0;
+  integer unknown_flops;
+  integer reset_flops;
+  integer last_cycle0;
+  integer last_cycle1;
+  reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart0;
+  reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart1;
+  reg [31:0] sync_per;
+  reg [1023:0] out_dir;
+  reg checking = 1'b0;
+
+  task fail;
+    input [8*256-1:0] message;
+    begin
+      errors = errors + 1;
+      if (errors <= 20) $display("[%0t] ERROR: %0s", $time, message);
+    end
+  endtask
+
+  // RESET FLOPS
+  // The list of the netlist's flops with an asynchronous reset or set pin
+  // is made at build time.
+  `include "reset_flops.svh"
+
+  // APB
+  task apb_transfer;
+    input write;
+    input [SBT_FAB_APB_ADDR_W-1:0] address;
+    input [SBT_FAB_APB_DATA_W-1:0] data;
+    output [SBT_FAB_APB_DATA_W-1:0] read_data;
+    integer waited;
+    begin
+      @(posedge clk_fabric);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= write;
+      paddr <= address;
+      pwdata <= data;
+      pstrb <= write ? {SBT_FAB_APB_STRB_W{1'b1}} : {SBT_FAB_APB_STRB_W{1'b0}};
+      @(posedge clk_fabric);
+      penable <= 1'b1;
+      waited = 0;
+      @(posedge clk_fabric);
+      while (pready !== 1'b1 && waited < READY_LIMIT) begin
+        @(posedge clk_fabric);
+        waited = waited + 1;
+      end
+      read_data = prdata;
+      if (pready !== 1'b1) fail("PREADY never rose");
+      if (pslverr !== 1'b0) fail("APB transfer refused or PSLVERR unknown");
+      if (!write && (^prdata) === 1'bx) fail("APB read returned unknown data");
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
+  endtask
+
+  task apb_write;
+    input [SBT_FAB_APB_ADDR_W-1:0] address;
+    input [SBT_FAB_APB_DATA_W-1:0] data;
+    reg [SBT_FAB_APB_DATA_W-1:0] unused;
+    begin
+      apb_transfer(1'b1, address, data, unused);
+    end
+  endtask
+
+  task apb_read;
+    input [SBT_FAB_APB_ADDR_W-1:0] address;
+    output [SBT_FAB_APB_DATA_W-1:0] data;
+    begin
+      apb_transfer(1'b0, address, 0, data);
+    end
+  endtask
+
+  // OUTPUT CHECKS
+  // From the first fabric edge after both resets, in every fabric cycle.
+  always @(posedge clk_fabric) begin
+    if (checking) begin
+      if ((^{stall, trigger, pready, pslverr, awvalid, wvalid, bready}) === 1'bx)
+        fail("control output unknown");
+      if (stall !== 0) fail("stall raised with STALL_EN clear");
+      if (awvalid !== 1'b0 || wvalid !== 1'b0) fail("AXI write in an on-chip buffer session");
+    end
+  end
+
+  // RUN
+  integer polls;
+  integer offset;
+  integer words_fd;
+  integer first_group;
+  integer last_group;
+  reg [31:0] word;
+  reg [31:0] wptr;
+  reg [31:0] status;
+
+  initial begin
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
+    if (!$value$plusargs("sync_per=%d", sync_per)) fail("no +sync_per");
+    if (!$value$plusargs("time_base=%h", time_base)) fail("no +time_base");
+    if (!$value$plusargs("cfg_hart0=%h", cfg_hart0)) fail("no +cfg_hart0");
+    if (!$value$plusargs("cfg_hart1=%h", cfg_hart1)) fail("no +cfg_hart1");
+    if (!$value$plusargs("last_cycle0=%d", last_cycle0)) fail("no +last_cycle0");
+    if (!$value$plusargs("last_cycle1=%d", last_cycle1)) fail("no +last_cycle1");
+    time_binary = time_base;
+
+    // RESETS
+    // Both resets fall at 1 ps, so that the asynchronous resets see an
+    // edge. The flops are checked before the first clock edge, where only
+    // their reset pins can have set them, and again at the release.
+    #1;
+    rst_core_n   = 1'b0;
+    rst_fabric_n = 1'b0;
+    #(CORE_HALF_PS / 2);
+    check_reset_flops;
+    $display("reset flops before the first clock edge: %0d checked, %0d unknown", reset_flops,
+             unknown_flops);
+    if (unknown_flops != 0) fail("flops with a reset pin unknown in the reset");
+    if (reset_flops == 0) fail("no reset flop checked");
+    repeat (RESET_CYCLES) @(posedge clk_fabric);
+    @(negedge clk_fabric);
+    rst_fabric_n = 1'b1;
+    @(negedge clk_core);
+    rst_core_n = 1'b1;
+    check_reset_flops;
+    $display("reset flops at the release: %0d checked, %0d unknown", reset_flops, unknown_flops);
+    if (unknown_flops != 0) fail("flops with a reset pin unknown after the reset");
+    repeat (4) @(posedge clk_fabric);
+    if ((^{stall, trigger, pready, pslverr, awvalid, wvalid, bready}) === 1'bx)
+      fail("control output unknown after the reset");
+    if ((^prdata) === 1'bx) fail("PRDATA unknown after the reset");
+    if ((^{awaddr, awlen, awsize, awburst, awid, awcache, awprot}) === 1'bx)
+      fail("AXI AW payload unknown after the reset");
+    if ((^wdata) === 1'bx) fail("AXI WDATA unknown after the reset");
+    if ((^{wstrb, wlast}) === 1'bx) fail("AXI WSTRB or WLAST unknown after the reset");
+    checking = 1'b1;
+
+    // BRING-UP
+    apb_read(SBT_REG_ID, word);
+    if (word !== SBT_RST_ID) fail("ID register differs from its reset value");
+    apb_write(SBT_REG_HART_CFG, cfg_hart0);
+    apb_write(SBT_REG_HART_CFG + SBT_REG_HART_CFG_STRIDE, cfg_hart1);
+    apb_write(SBT_REG_SYNC_PER, sync_per);
+    apb_write(SBT_REG_HART_EN, HART_EN_ALL);
+    apb_write(SBT_REG_CTRL, CTRL_EN);
+    first_group = g_replay[0].replay.first_cycle;
+    if (g_replay[1].replay.first_cycle < first_group) first_group = g_replay[1].replay.first_cycle;
+    if (cycle + ENABLE_MARGIN >= first_group)
+      fail("enable written too close to the first group of the drive logs");
+
+    // REPLAY AND FLUSH
+    last_group = last_cycle0 > last_cycle1 ? last_cycle0 : last_cycle1;
+    wait (cycle > last_group);
+    apb_write(SBT_REG_CTRL, CTRL_FLUSH);
+    status = 0;
+    polls  = 0;
+    while (status[SBT_STATUS_IDLE_LSB] !== 1'b1 && polls < IDLE_POLLS) begin
+      apb_read(SBT_REG_STATUS, status);
+      polls = polls + 1;
+    end
+    if (status[SBT_STATUS_IDLE_LSB] !== 1'b1) fail("STATUS.IDLE not set after FLUSH");
+    if (!g_replay[0].replay.finished || !g_replay[1].replay.finished)
+      fail("records file not driven to its end");
+    errors = errors + g_replay[0].replay.errors + g_replay[1].replay.errors;
+
+    // BUFFER READBACK
+    apb_read(SBT_REG_SINK_WPTR_LO, wptr);
+    apb_read(SBT_REG_STATUS, status);
+    if (wptr % SEGMENT_BYTES != 0 || wptr == 0 || wptr > BUF_BYTES)
+      fail("SINK_WPTR is not a segment offset inside the buffer");
+    if (status[SBT_STATUS_WRAPPED_LSB] !== 1'b0 || status[SBT_STATUS_FULL_LSB] !== 1'b0)
+      fail("buffer wrapped or full");
+    words_fd = $fopen({out_dir, "window.txt"}, "w");
+    if (words_fd == 0) fail("cannot write window.txt");
+    for (offset = 0; offset < wptr && offset < BUF_BYTES; offset = offset + 4) begin
+      apb_read(WINDOW_BASE + offset, word);
+      $fwrite(words_fd, "%08h\n", word);
+    end
+    $fclose(words_fd);
+    $display("%0d and %0d groups driven, SINK_WPTR 0x%0h, %0d core cycles",
+             g_replay[0].replay.groups_driven, g_replay[1].replay.groups_driven, wptr, cycle);
+    if (errors == 0) $display("PASS: gate-level fabric simulation");
+    else $display("FAIL: gate-level fabric simulation, %0d errors", errors);
+    $finish;
+  end
+
+endmodule
