@@ -1,4 +1,5 @@
 BUILD_DIR ?= build
+TB_DIR ?= $(BUILD_DIR)/tb
 PYTHON ?= python3
 IVERILOG ?= iverilog
 VVP ?= vvp
