@@ -240,6 +240,9 @@ module tb_gls_fabric;
       if ((^{stall, trigger, pready, pslverr, awvalid, wvalid, bready}) === 1'bx)
         fail("control output unknown");
       if (stall !== 0) fail("stall raised with STALL_EN clear");
+      // Write data comes from the writer's staging storage, which has no
+      // reset, so it is only checked while WVALID qualifies it.
+      if (wvalid === 1'b1 && (^wdata) === 1'bx) fail("AXI WDATA unknown while WVALID is high");
       if (awvalid !== 1'b0 || wvalid !== 1'b0) fail("AXI write in an on-chip buffer session");
     end
   end
@@ -291,7 +294,6 @@ module tb_gls_fabric;
     if ((^prdata) === 1'bx) fail("PRDATA unknown after the reset");
     if ((^{awaddr, awlen, awsize, awburst, awid, awcache, awprot}) === 1'bx)
       fail("AXI AW payload unknown after the reset");
-    if ((^wdata) === 1'bx) fail("AXI WDATA unknown after the reset");
     if ((^{wstrb, wlast}) === 1'bx) fail("AXI WSTRB or WLAST unknown after the reset");
     checking = 1'b1;
 
