@@ -17,15 +17,27 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 DEFAULT_TABLE = "dv/mutants/mutants.csv"
-WORK_DIR = "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status", "note"]
-TABLE_COMMENT = "# Deliberate test bugs. Each row is applied only to a copy of rtl/ under build/mutants/."
+TABLE_COMMENT = "# Deliberate test bugs. Each row is applied only to a copy of rtl/ in the build folder."
 
 # Rows in these states are accepted when they survive.
 ACCEPTED_SURVIVORS = ("equivalent", "waived")
 
-# Build directories that do not depend on the RTL and are shared with every copy.
-SHARED_BUILD = ("prog", "tools", "tb/retire")
+# BUILD FOLDERS
+# The programs and tools always go to build/ (dv/progs.mk), and the retire
+# traces to the build folder of the checkout. None depends on the RTL, so
+# every copy links them.
+SHARED_BUILD = (("build", "prog"), ("build", "tools"), (None, "tb/retire"))
+
+
+def build_dir():
+    """Return the checkout's build folder, from BUILD_DIR as the Makefile exports it."""
+    path = os.environ.get("BUILD_DIR") or "build"
+    return os.path.normpath(os.path.join(ROOT, path))
+
+
+def work_dir():
+    return os.path.join(build_dir(), "mutants")
 
 # OPERATORS
 OPERATORS = [
@@ -331,7 +343,7 @@ def command_draw(args):
             key = "%s:%d" % (path, number)
             candidates[line_class(code)][key] = (path, number, text, body, edits)
 
-    work = os.path.join(ROOT, WORK_DIR, "draw")
+    work = os.path.join(work_dir(), "draw")
     source = os.path.join(work, "random_%s_%s.bin" % (args.unit, args.seed))
     random_source(source, "%s:%s" % (args.seed, args.unit))
 
@@ -408,17 +420,22 @@ def locate(row, root):
 
 
 def make_copy(copy_dir, row=None, line=None):
+    # A copy builds in its own build/, whatever BUILD_DIR of the checkout is.
     if os.path.exists(copy_dir):
         shutil.rmtree(copy_dir)
     os.makedirs(copy_dir)
+    skipped = {"rtl", "build", ".git"}
+    relative = os.path.relpath(build_dir(), ROOT)
+    if not relative.startswith(os.pardir):
+        skipped.add(relative.split(os.sep)[0])
     for entry in os.listdir(ROOT):
-        if entry in ("rtl", "build", ".git"):
+        if entry in skipped:
             continue
         os.symlink(os.path.join(ROOT, entry), os.path.join(copy_dir, entry))
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy_dir, "rtl"), symlinks=True)
     os.makedirs(os.path.join(copy_dir, "build"))
-    for name in SHARED_BUILD:
-        shared = os.path.join(ROOT, "build", name)
+    for base, name in SHARED_BUILD:
+        shared = os.path.join(os.path.join(ROOT, base) if base else build_dir(), name)
         if os.path.isdir(shared):
             link = os.path.join(copy_dir, "build", name)
             os.makedirs(os.path.dirname(link), exist_ok=True)
@@ -450,6 +467,7 @@ def run_test(copy_dir, test, timeout, log_path):
     environment = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
         environment.pop(name, None)
+    environment["BUILD_DIR"] = "build"
     command = ["make", "--no-print-directory", "-C", copy_dir] + test.split()
     start = time.time()
     with open(log_path, "w") as log:
@@ -478,7 +496,7 @@ def command_run(args):
         print("run: no mutant selected from %s" % args.table, file=sys.stderr)
         return 1
 
-    work = os.path.join(ROOT, WORK_DIR)
+    work = work_dir()
     logs = os.path.join(work, "logs")
     os.makedirs(logs, exist_ok=True)
 
