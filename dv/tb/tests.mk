@@ -152,8 +152,20 @@ TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv
 TB_SOURCES_enc := $(TB_COMMON) $(TB_SVA_enc) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
 TB_SOURCES_top := $(TB_COMMON) $(TB_SVA_top) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv \
   dv/tb/common/sbt_tb_buffer_monitor.sv dv/tb/top/tb_top.sv
-TB_FLAGS = --binary --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique --x-initial unique \
-  -Irtl/include -j $(TB_BUILD_JOBS) $(TB_COVERAGE_FLAGS)
+TB_FLAGS = --cc --exe --main --timing --assert --timescale 1ps/1ps --no-sched-zero-delay --x-assign unique \
+  --x-initial unique -Irtl/include --verilate-jobs $(TB_BUILD_JOBS) $(TB_SPLIT_FLAGS) $(TB_COVERAGE_FLAGS)
+
+# C++ BUILD
+# Every .cpp file is compiled on its own, so that make spreads the model over
+# TB_BUILD_JOBS cores. Verilator inlines the test tasks into one coroutine of
+# the bench module, which no split option divides, and gcc spends most of the
+# build on that function at -Os. The bench module's own files are therefore
+# compiled at TB_BENCH_OPT, and the RTL keeps the default -Os. The precompiled
+# header is refused at another level, so those files read the header itself.
+TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 5000 --output-groups 0
+TB_BENCH_OPT ?= -O0
+tb_bench_opt = --eval='Vtb_$(1)_tb_$(1)%.o: OPT_FAST := $(TB_BENCH_OPT)' \
+  --eval='Vtb_$(1)_tb_$(1)%.o: VK_PCH_I_FAST :='
 
 # COVERAGE BUILDS
 # With COVERAGE=1 the benches are built apart in obj_enc_cov and obj_top_cov,
@@ -173,6 +185,8 @@ $(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*)
 	@echo "building tb_$* in $(@D)"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb $(TB_SOURCES_$*) $(TB_RTL_ARGS_$*) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_$*.mk -j$(TB_BUILD_JOBS) $(call tb_bench_opt,$*) Vtb \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
 	@touch $@
 
 # RETIRE TRACES
