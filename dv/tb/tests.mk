@@ -41,6 +41,11 @@ enc_barrier_full_SET := va=64 bmap=32 jtc=0 ras=0
 enc_multi_pass_SET := va=57 bmap=4 jtc=4 ras=4 sync_per=16 priv=8
 enc_filter_syscall_PROGS := sys_counter
 enc_filter_syscall_SET := priv=1 sync_per=16 bmap=2 ovf_space=8 max_records=6000
+# At BMAP 1 every branch of branch_dense is a packet, about 156,000 in all, so
+# the packet count passes 65536 twice. Stall mode keeps overflow syncs out.
+enc_sync_per_max_PROGS := branch_dense
+enc_sync_per_max_SET := va=48 bmap=1 jtc=0 ras=0 sync_per=65536 stall_en=1 stall_limit=65535 \
+  max_cycles=600000
 
 all_programs_PROGS := $(MEASURED)
 all_programs_SET := 0.va=39 1.va=57 2.va=64 3.bmap=1 4.bmap=7 5.jtc=4 5.ras=5 6.jtc=8 6.ras=0 \

@@ -13,11 +13,12 @@ from sbt import encoder as model_encoder  # noqa: E402
 from sbt import records as model_records  # noqa: E402
 
 MODEL_FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv")
-BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "context_phase",
-                "core_half_ps", "fabric_half_ps")
+BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "cfg_random",
+                "context_phase", "core_half_ps", "fabric_half_ps", "max_cycles")
 DEFAULTS = {"va": 64, "bmap": 32, "jtc": 0, "ras": 0, "sync_per": 4096, "priv": 0xF,
             "stall_en": 0, "stall_limit": 1024, "ovf_space": 32, "cmp_random": 0,
-            "context_phase": 0, "core_half_ps": 833, "fabric_half_ps": 1250}
+            "cfg_random": 0, "context_phase": 0, "core_half_ps": 833, "fabric_half_ps": 1250,
+            "max_cycles": 0}
 RUN_FIELDS = ("sync_per", "stall_limit", "ovf_space", "context_phase", "core_half_ps",
               "fabric_half_ps")
 COMPARATOR_FIELDS = tuple(model_config.COMPARATOR_FIELDS)
@@ -34,6 +35,20 @@ BLOCK_REFERENCE = re.compile(r"^@(\d+)(?:/(\d+))?(?:([+-])(0x[0-9a-fA-F]+|\d+))?
 BLOCK_BYTES = 8
 MASK64 = (1 << 64) - 1
 RANDOM_DRAWS = 100
+
+# Configuration sweep. Each end of a range is drawn with this share, so a
+# handful of seeds reaches both.
+VA_WIDTHS = (39, 48, 57, 64)
+CACHE_SIZES = (0, 4, 8, 16)
+BMAP_RANGE = (1, 32)
+RAS_RANGE = (0, 32)
+SYNC_PER_RANGE = (16, 65536)
+END_SHARE = 0.25
+PRIV_ALL = 0xF
+PRIV_DRAWS = 20
+COMPARATOR_SEEDS = 0.4
+COMPARATOR_HARTS = 0.5
+CONTEXT_PHASES = (0, 0, 150, 400, 900)
 
 
 class SettingError(Exception):
@@ -134,6 +149,79 @@ def random_comparators(fields, trace, generator):
     fields["ctx_action"] = [generator.choice((0, 0) + tuple(actions[1:])) for _ in range(2)]
 
 
+# CONFIGURATION SWEEP
+def end_heavy(generator, low, high):
+    pick = generator.random()
+    if pick < END_SHARE:
+        return low
+    if pick < 2 * END_SHARE:
+        return high
+    return generator.randint(low, high)
+
+
+def sweep_sync_per(generator):
+    """Any period the register takes, spread evenly over its exponent."""
+    low, high = SYNC_PER_RANGE
+    pick = generator.random()
+    if pick < END_SHARE:
+        return low
+    if pick < 2 * END_SHARE:
+        return high
+    exponent = generator.uniform(low.bit_length() - 1, high.bit_length() - 1)
+    return min(high, max(low, round(2 ** exponent)))
+
+
+def sweep_block(seed, harts, progs):
+    """The draws shared by every hart: programs, SYNC_PER, context phase, comparators."""
+    generator = random.Random(f"cfg_random.{seed}")
+    if len(set(progs)) < harts:
+        raise SettingError(f"cfg_random needs {harts} different programs, the test gives "
+                           f"{len(set(progs))}")
+    return {"progs": generator.sample(sorted(set(progs)), harts),
+            "sync_per": sweep_sync_per(generator),
+            "context_phase": generator.choice(CONTEXT_PHASES),
+            "comparators": generator.random() < COMPARATOR_SEEDS}
+
+
+def sweep_hart(fields, block, seed, hart, trace):
+    """Draw one hart's configuration into fields, keeping a filter that traces a block."""
+    generator = random.Random(f"cfg_random.{seed}.{hart}")
+    fields["sync_per"] = block["sync_per"]
+    fields["context_phase"] = block["context_phase"]
+    fields["va"] = generator.choice(VA_WIDTHS)
+    fields["bmap"] = end_heavy(generator, *BMAP_RANGE)
+    fields["jtc"] = generator.choice(CACHE_SIZES)
+    fields["ras"] = end_heavy(generator, *RAS_RANGE)
+    if not trace:
+        raise SettingError("cfg_random needs a program")
+    driven = contexts_of(trace, fields["context_phase"])
+
+    fields["priv"] = PRIV_ALL
+    if generator.random() >= 0.5:
+        for _ in range(PRIV_DRAWS):
+            fields["priv"] = generator.randint(1, PRIV_ALL - 1)
+            if traces_anything(model_config_of(fields), driven):
+                break
+        else:
+            fields["priv"] = PRIV_ALL
+
+    # A hart keeps its comparators only when some draw still traces a block.
+    if block["comparators"] and generator.random() < COMPARATOR_HARTS:
+        for _ in range(RANDOM_DRAWS):
+            random_comparators(fields, trace, generator)
+            if traces_anything(model_config_of(fields), driven):
+                return True
+        for key in COMPARATOR_FIELDS:
+            fields[key] = list(getattr(model_config.Config(), key))
+    return False
+
+
+def sweep_line(hart, prog, fields, comparators):
+    return (f"cfg_random hart {hart}: {prog}, VA {fields['va']}, BMAP {fields['bmap']}, "
+            f"JTC {fields['jtc']}, RAS {fields['ras']}, PRIV 0x{fields['priv']:x}, "
+            f"comparators {'on' if comparators else 'off'}")
+
+
 def contexts_of(trace, phase):
     if not phase:
         return trace
@@ -194,7 +282,7 @@ def main():
     parser.add_argument("--prog-dir", default="build/prog")
     parser.add_argument("--retire-dir", required=True)
     parser.add_argument("--out-dir", required=True)
-    parser.add_argument("--seed", type=int, default=1, help="seed of random comparators")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the random draws")
     parser.add_argument("--max-records", type=int, default=0,
                         help="records each hart drives, 0 for the whole trace")
     args = parser.parse_args()
@@ -204,6 +292,16 @@ def main():
     problems = []
     programmed = False
     traces = {}
+    block = None
+    if any(setting.partition("=")[0] == "cfg_random" and setting.partition("=")[2] not in ("", "0")
+           for setting in args.set):
+        try:
+            block = sweep_block(args.seed, args.harts, args.progs)
+        except SettingError as error:
+            sys.exit(f"cfg_random: {error}")
+        print(f"cfg_random seed {args.seed}: SYNC_PER {block['sync_per']}, context phase "
+              f"{block['context_phase']}, comparators "
+              f"{'drawn' if block['comparators'] else 'off'}", file=sys.stderr)
     for hart in range(args.harts):
         name = args.cfg[min(hart, len(args.cfg) - 1)]
         path = os.path.join(args.cfg_dir, name + ".json")
@@ -214,6 +312,8 @@ def main():
         files = {}
         if args.progs:
             prog = args.progs[min(hart, len(args.progs) - 1)]
+            if block:
+                prog = block["progs"][hart]
             files = {"retire": os.path.join(args.retire_dir, prog + ".rt"),
                      "elf": os.path.join(args.prog_dir, prog + ".elf"),
                      "commits": os.path.join(args.prog_dir, prog + ".commits")}
@@ -234,6 +334,9 @@ def main():
                     fields[key] = value
             for setting in args.set:
                 apply_setting(fields, setting, hart, trace)
+            if block:
+                drawn = sweep_hart(fields, block, args.seed, hart, trace)
+                print(sweep_line(hart, prog, fields, drawn), file=sys.stderr)
             if fields["cmp_random"]:
                 if not trace:
                     raise SettingError("cmp_random needs a program")
@@ -262,6 +365,9 @@ def main():
                           for key in COMPARATOR_FIELDS)
         if hart == 0:
             plusargs += [f"+{key}={fields[key]}" for key in RUN_FIELDS]
+            # The bench keeps its own watchdog limit unless a test sets one.
+            if fields["max_cycles"]:
+                plusargs.append(f"+max_cycles={fields['max_cycles']}")
 
         for key, file_path in files.items():
             if not os.path.isfile(file_path):

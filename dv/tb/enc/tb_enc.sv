@@ -1171,6 +1171,14 @@ module tb_enc;
 
     case (test)
       "enc_replay", "enc_recursion": test_replay();
+      "enc_sync_per_max": begin
+        test_replay();
+        add_check("periodic0", $sformatf(
+                  "dv/tb/common/cover_check.py --trace %ssink.bin --cfg %s --periodic 2",
+                  out_dir,
+                  cfg_json
+                  ));
+      end
       "enc_largest_group": test_largest_group();
       "enc_stall_limit": test_stall_limit();
       "enc_overflow_open_map": test_overflow_open_map();
