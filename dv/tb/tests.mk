@@ -139,6 +139,11 @@ cmp_while_enabled_SET := cmp_addr:1=@3000+2 cmp_addr:2=@2500+4 max_records=4000
 cmp_random_PROGS := $(MEASURED)
 cmp_random_SET := cmp_random=1 context_phase=250 max_records=4000
 
+# Configuration sweep. tb_config.py draws every hart's program and settings
+# from the seed and prints the draw.
+cfg_random_PROGS := $(MEASURED) sv39_upper recur_deep
+cfg_random_SET := cfg_random=1 max_records=3000
+
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
 TB_CFG = $(or $($(TEST)_CFG),sv48)

@@ -1,3 +1,6 @@
+// Range cover points of the configuration sweep, bound into every encoder
+`include "dv/sva/sbt_range_cover_sva.sv"
+
 module tb_top;
 
   import sbt_tb_pkg::*;
@@ -40,6 +43,10 @@ module tb_top;
   localparam logic [31:0] STATUS_ERR = 32'h8;
   localparam logic [31:0] ID_VALUE = 32'h5b7e_0100;
   localparam logic [31:0] HART_CFG_RESET = 32'h0f00_1040;
+  localparam int HART_CFG_BMAP_LSB = 7;
+  localparam int HART_CFG_JTC_LSB = 13;
+  localparam int HART_CFG_RAS_LSB = 18;
+  localparam int HART_CFG_PRIV_LSB = 24;
   localparam logic [63:0] SINK_BASE = 64'h0000_0008_0000_0000;
   localparam int BURST_BYTES = 256;
 
@@ -1048,6 +1055,28 @@ module tb_top;
   string window_arg;  // the pointers of a whole system-memory window
   string trace_name = "sink.bin";
 
+  // With cover_per_hart set, a hart is held to every retired PC unless its
+  // own comparators or privilege filter leave blocks out. Otherwise any
+  // programmed comparator exempts every hart. CMP_CTRL values are only
+  // read from the plusargs when comparators are programmed, and the core
+  // models use up their records as they drive them, so the filter is
+  // judged right after loading.
+  bit cover_per_hart;
+  bit priv_filtered[HARTS];
+
+  function automatic void note_priv_filters();
+    for (int h = 0; h < hart_count; h++) begin
+      priv_filtered[h] = 1'b0;
+      foreach (cores[h].records[i])
+      if (!hart_cfg[h][HART_CFG_PRIV_LSB+cores[h].records[i].priv]) priv_filtered[h] = 1'b1;
+    end
+  endfunction
+
+  function automatic bit whole_trace(int hart);
+    if (!cover_per_hart) return !cmp_program;
+    return !(cmp_program && cmp_ctrl[hart] != 16'h0) && !priv_filtered[hart];
+  endfunction
+
   function automatic void add_model_checks(bit decode, bit cut = 1'b0);
     string wptr_arg = wrapped ? $sformatf(" --wptr %0d", wptr) : "";
     if (window_arg != "") wptr_arg = window_arg;
@@ -1058,7 +1087,7 @@ module tb_top;
       string triggers = write_triggers(h);
       cores[h].close_log();
       // A filtered trace need not reach the last retired PC.
-      if (!cut && !full && !cmp_program)
+      if (!cut && !full && whole_trace(h))
         coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
       if (decode && commits_path[h] != "" && admits[h] != 0)
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
@@ -2348,6 +2377,51 @@ module tb_top;
     apb.check(cmp_register(0, CMP_ADDR_LO + 4), 32'hdead_beef);
   endtask
 
+  // CONFIGURATION SWEEP
+  // tb_config.py draws each hart's configuration and program from the seed.
+  // The bench only applies it, so the draw is printed here as written.
+  task automatic test_cfg_random();
+    load_programs(max_records);
+    apply_context_phases();
+    note($sformatf(
+         "cfg_random: SYNC_PER %0d, context phase %0d, comparators %0d",
+         sync_per,
+         context_phase,
+         cmp_program
+         ));
+    for (int h = 0; h < hart_count; h++)
+      note($sformatf(
+           "hart %0d: HART_CFG 0x%08h (VA %0d, BMAP %0d, JTC %0d, RAS %0d, PRIV 0x%0h), CMP_CTRL 0x%04h, %0d records of %s",
+           h,
+           hart_cfg[h],
+           hart_cfg[h][HART_CFG_BMAP_LSB-1:0],
+           hart_cfg[h][HART_CFG_JTC_LSB-1:HART_CFG_BMAP_LSB],
+           hart_cfg[h][HART_CFG_RAS_LSB-1:HART_CFG_JTC_LSB],
+           hart_cfg[h][HART_CFG_PRIV_LSB-1:HART_CFG_RAS_LSB],
+           hart_cfg[h][HART_CFG_PRIV_LSB+:4],
+           cmp_program ? cmp_ctrl[h] : 16'h0,
+           cores[h].records.size(),
+           retire_path[h]
+           ));
+    cover_per_hart = 1'b1;
+    note_priv_filters();
+    hold_cores(1'b1);
+    configure();
+    if (cmp_program) begin
+      for (int h = 0; h < hart_count; h++) write_comparators(h);
+      for (int h = 0; h < hart_count; h++) check_comparators(h);
+    end
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+    wait_cores_finished(400000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_sink();
+    if (cmp_program) finish_trig_status();
+    add_model_checks(1'b1);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -2410,6 +2484,7 @@ module tb_top;
 
     case (test)
       "all_programs", "sv39_upper": test_programs(max_records);
+      "cfg_random": test_cfg_random();
       "bmap_straddle": test_synthetic(1'b0);
       "largest_group": test_synthetic(1'b1);
       "enable_midloop": test_enable_midloop();
