@@ -221,7 +221,7 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat > /dev/null
 	$(PYTHON) scripts/coverage_report.py --root rtl/ --min $(COVERAGE_MIN) \
-	  --waivers $(COVERAGE_WAIVERS) $(COVERAGE_DIR)/merged.dat \
+	  --waivers $(COVERAGE_WAIVERS) --require-from dv/sva/sbt_range_cover_sva.sv $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/summary.txt; status=$$?; cat $(COVERAGE_DIR)/summary.txt; exit $$status
 
 # FORMATTING

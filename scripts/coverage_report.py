@@ -73,6 +73,8 @@ def main():
     parser.add_argument("--root", default="rtl/", help="source folder that the percentages cover")
     parser.add_argument("--min", type=float, default=90.0, help="lowest passing line and branch percentage")
     parser.add_argument("--waivers", help="CSV of file or folder/, lines (n, n-m or all), type (line, branch, user or all) and reason")
+    parser.add_argument("--require-from", action="append", default=[],
+                        help="checker source whose labelled cover points must all be present in the data")
     args = parser.parse_args()
 
     points = parse_points(args.data)
@@ -132,6 +134,21 @@ def main():
         print("  %-7s %8d  %s:%d %s" % (verdict, count, source, line, name))
     print("cover points: %d, missed %d" % (len(user), missed))
     failed |= bool(missed)
+
+    # A checker left out of the build would take its points with it, so the
+    # labels of each required checker must all be found.
+    for checker in args.require_from:
+        with open(checker) as handle:
+            text = handle.read()
+        names = [match.group(1) for match in re.finditer(r"^\s*(\w+)\s*:\s*\n?\s*cover\s+property", text, re.M)]
+        if not names:
+            print("required cover points: none labelled in %s FAIL" % checker)
+            failed = True
+        for name in names:
+            if not any(point[4] == name or point[4].endswith("." + name) for point, _ in user):
+                print("  ABSENT  %s from %s" % (name, checker))
+                failed = True
+        print("required cover points of %s: %d" % (checker, len(names)))
 
     # A waiver that matches nothing has outlived its line, so it fails too.
     for waiver in waivers:

@@ -1,5 +1,3 @@
-// Range cover points of the configuration sweep, bound into every encoder
-`include "dv/sva/sbt_range_cover_sva.sv"
 
 module tb_top;
 
