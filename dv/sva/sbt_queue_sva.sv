@@ -17,6 +17,7 @@ module sbt_queue_sva #(
     input logic             head_valid,
     input logic [HeadW-1:0] head,
     input logic             take,
+    input logic             credit,
     input logic [   PtrW:0] count,
     input logic [   PtrW:0] rd_ptr,
     input logic [   PtrW:0] rd_plus
@@ -49,6 +50,14 @@ module sbt_queue_sva #(
   // HEAD
   a_take_rule :
   assert property (take == (pop && head_valid));
+
+  // CREDIT RETURN
+  // Each take leaves as a credit exactly one cycle later, and a clear drops
+  // the credit in flight because the front end refills in that cycle.
+  a_credit_late :
+  assert property (credit == $past(take && !clear));
+  a_credit_not_in_clear :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) clear |=> !credit);
   a_valid_has_entry :
   assert property (head_valid |-> count != 0);
   a_head_stable :
@@ -86,7 +95,8 @@ bind sbt_evq sbt_queue_sva #(
     .pop       (pop),
     .head_valid(head_valid),
     .head      (head_entry),
-    .take      (take),
+    .take      (sbt_evq_take),
+    .credit    (take),
     .count     (sbt_evq_count),
     .rd_ptr    (sbt_evq_rd_ptr),
     .rd_plus   (sbt_evq_rd_plus)
@@ -102,11 +112,12 @@ bind sbt_bq sbt_queue_sva #(
     .clk_core  (clk_core),
     .rst_core_n(rst_core_n),
     .clear     (clear),
-    .push      (push),
+    .push      (sbt_bq_push_q),
     .pop       (pop),
     .head_valid(head_valid),
     .head      (head_payload),
-    .take      (take),
+    .take      (sbt_bq_take),
+    .credit    (take),
     .count     (sbt_bq_count),
     .rd_ptr    (sbt_bq_rd_ptr),
     .rd_plus   (sbt_bq_rd_plus)

@@ -9,7 +9,8 @@ module sbt_bq (
     pop,
     head_valid,
     head_payload,
-    take
+    take,
+    empty
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -33,13 +34,17 @@ module sbt_bq (
   input wire pop;
   output wire head_valid;
   output reg [SBT_BP_W-1:0] head_payload;
-  output wire take;
+  output reg take;  // credit return, a cycle after the head is taken
+  output wire empty;
 
+  reg [SBT_BQ_PUSH_W-1:0] sbt_bq_push_q;
+  reg [PUSH_DATA_W-1:0] sbt_bq_push_data_q;
   reg [SBT_BQ_PTR_W:0] sbt_bq_wr_ptr;
   reg [SBT_BQ_PTR_W:0] sbt_bq_seen_ptr;  // write pointer of the previous cycle
   reg [SBT_BQ_PTR_W:0] sbt_bq_rd_ptr;
   reg [SBT_BQ_PTR_W:0] sbt_bq_rd_plus;  // rd_ptr + 1
   wire [SBT_BQ_PTR_W:0] sbt_bq_rd_at;
+  wire sbt_bq_take;
   // Occupancy, read by the queue checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SBT_BQ_PTR_W:0] sbt_bq_count;
@@ -53,13 +58,32 @@ module sbt_bq (
   wire sbt_bq_rd_enable;
   wire [SBT_BQ_BANKS*SBT_BP_W-1:0] sbt_bq_bank_payload;
 
+  // WRITE REGISTER
+  // A push is written to the banks a cycle after it arrives. The bank
+  // enables decode the push count, and from a flop that decode and the
+  // write gating of every bank still fit in the cycle.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_bq_push_q <= {SBT_BQ_PUSH_W{1'b0}};
+    end else if (clear) begin
+      sbt_bq_push_q <= {SBT_BQ_PUSH_W{1'b0}};
+    end else begin
+      sbt_bq_push_q <= push;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    sbt_bq_push_data_q <= push_data;
+  end
+
   // POINTERS
   // The macros are read only at rows written at an earlier edge, because a
   // read of the row being written returns the old word. The head therefore
   // trails the write pointer by one cycle, and no payload bypasses the macros.
   assign head_valid = sbt_bq_rd_ptr != sbt_bq_seen_ptr;
-  assign take = pop && head_valid;
+  assign sbt_bq_take = pop && head_valid;
   assign sbt_bq_count = sbt_bq_wr_ptr - sbt_bq_rd_ptr;
+  assign empty = sbt_bq_wr_ptr == sbt_bq_rd_ptr && sbt_bq_push_q == {SBT_BQ_PUSH_W{1'b0}};
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -67,15 +91,18 @@ module sbt_bq (
       sbt_bq_seen_ptr <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_plus  <= {{SBT_BQ_PTR_W{1'b0}}, 1'b1};
+      take            <= 1'b0;
     end else if (clear) begin
       sbt_bq_wr_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_seen_ptr <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_ptr   <= {(SBT_BQ_PTR_W + 1) {1'b0}};
       sbt_bq_rd_plus  <= {{SBT_BQ_PTR_W{1'b0}}, 1'b1};
+      take            <= 1'b0;
     end else begin
-      sbt_bq_wr_ptr   <= sbt_bq_wr_ptr + {{(SBT_BQ_PTR_W + 1 - SBT_BQ_PUSH_W) {1'b0}}, push};
+      sbt_bq_wr_ptr <= sbt_bq_wr_ptr + {{(SBT_BQ_PTR_W + 1 - SBT_BQ_PUSH_W) {1'b0}}, sbt_bq_push_q};
       sbt_bq_seen_ptr <= sbt_bq_wr_ptr;
-      if (take) begin
+      take <= sbt_bq_take;
+      if (sbt_bq_take) begin
         sbt_bq_rd_ptr  <= sbt_bq_rd_plus;
         sbt_bq_rd_plus <= sbt_bq_rd_plus + 1'b1;
       end
@@ -88,7 +115,8 @@ module sbt_bq (
   assign sbt_bq_wr_bank = sbt_bq_wr_ptr[BANK_SEL_W-1:0];
   assign sbt_bq_wr_row = sbt_bq_wr_ptr[SBT_BQ_PTR_W-1:BANK_SEL_W];
   assign sbt_bq_turn_one = sbt_bq_wr_bank[0] ?
-      {push_data[TURN_ONE_W-1:0], push_data[PUSH_DATA_W-1:TURN_ONE_W]} : push_data;
+      {sbt_bq_push_data_q[TURN_ONE_W-1:0], sbt_bq_push_data_q[PUSH_DATA_W-1:TURN_ONE_W]} :
+      sbt_bq_push_data_q;
   assign sbt_bq_turn_two = sbt_bq_wr_bank[1] ?
       {sbt_bq_turn_one[TURN_TWO_W-1:0], sbt_bq_turn_one[PUSH_DATA_W-1:TURN_TWO_W]} :
       sbt_bq_turn_one;
@@ -120,7 +148,7 @@ module sbt_bq (
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign offset = BANK - sbt_bq_wr_bank;
-      assign write = {1'b0, offset} < push;
+      assign write = {1'b0, offset} < sbt_bq_push_q;
       // A bank below the first one written takes the next row. The last bank
       // never does, so its compare is constant.
       /* verilator lint_off CMPCONST */

@@ -46,15 +46,19 @@ module sbt_enc_back (
   wire sbt_eb_evq_valid;
   wire [SBT_ME_W-1:0] sbt_eb_evq_entry;
   wire sbt_eb_evq_pop;
+  wire sbt_eb_evq_empty;
   wire sbt_eb_bq_valid;
   wire [SBT_BP_W-1:0] sbt_eb_bq_payload;
   wire sbt_eb_bq_pop;
+  wire sbt_eb_bq_empty;
   wire sbt_eb_be_idle;
-  wire sbt_eb_evq_take;
-  wire sbt_eb_bq_take;
-  reg sbt_eb_evq_take_q;
-  reg sbt_eb_bq_take_q;
+  reg sbt_eb_clear_q;  // fabric reset, a cycle late
+  reg sbt_eb_idle_q;
 
+  // The queues take the fabric reset as it arrives, so they never accept a
+  // push once the front end has refilled its credits, and their takes in
+  // flight are dropped in the same cycle. The back end behind them clears a
+  // cycle later from a flop, because the reset fans out to every stage.
   sbt_evq u_evq (
       .clk_core  (clk_core),
       .rst_core_n(rst_core_n),
@@ -64,7 +68,8 @@ module sbt_enc_back (
       .pop       (sbt_eb_evq_pop),
       .head_valid(sbt_eb_evq_valid),
       .head_entry(sbt_eb_evq_entry),
-      .take      (sbt_eb_evq_take)
+      .take      (evq_take),
+      .empty     (sbt_eb_evq_empty)
   );
 
   sbt_bq u_bq (
@@ -76,15 +81,24 @@ module sbt_enc_back (
       .pop         (sbt_eb_bq_pop),
       .head_valid  (sbt_eb_bq_valid),
       .head_payload(sbt_eb_bq_payload),
-      .take        (sbt_eb_bq_take)
+      .take        (bq_take),
+      .empty       (sbt_eb_bq_empty)
   );
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_eb_clear_q <= 1'b0;
+    end else begin
+      sbt_eb_clear_q <= fabric_reset;
+    end
+  end
 
   sbt_backend u_backend (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
       .hart_enable(hart_enable),
-      .fabric_reset(fabric_reset),
+      .fabric_reset(sbt_eb_clear_q),
       .evq_valid(sbt_eb_evq_valid),
       .evq_entry(sbt_eb_evq_entry),
       .evq_pop(sbt_eb_evq_pop),
@@ -98,26 +112,18 @@ module sbt_enc_back (
       .be_idle(sbt_eb_be_idle)
   );
 
-  // CREDIT RETURN
-  // Takes reach the front end's credit counts a cycle late, so no pop
-  // path crosses the unit boundary. A fabric reset drops a take in flight
-  // because the front end refills its credits in that cycle.
+  // IDLE
+  // Registered, so it rises a cycle after the last word is written. It also
+  // falls a cycle late, which is safe because the front end holds its own
+  // idle low from admission until the take of every entry has returned.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      sbt_eb_evq_take_q <= 1'b0;
-      sbt_eb_bq_take_q  <= 1'b0;
-    end else if (fabric_reset) begin
-      sbt_eb_evq_take_q <= 1'b0;
-      sbt_eb_bq_take_q  <= 1'b0;
+      sbt_eb_idle_q <= 1'b1;
     end else begin
-      sbt_eb_evq_take_q <= sbt_eb_evq_take;
-      sbt_eb_bq_take_q  <= sbt_eb_bq_take;
+      sbt_eb_idle_q <= sbt_eb_evq_empty && sbt_eb_bq_empty && sbt_eb_be_idle;
     end
   end
 
-  assign evq_take  = sbt_eb_evq_take_q;
-  assign bq_take   = sbt_eb_bq_take_q;
-
-  assign back_idle = !sbt_eb_evq_valid && !sbt_eb_bq_valid && sbt_eb_be_idle;
+  assign back_idle = sbt_eb_idle_q;
 
 endmodule

@@ -9,7 +9,8 @@ module sbt_evq (
     pop,
     head_valid,
     head_entry,
-    take
+    take,
+    empty
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,13 +29,16 @@ module sbt_evq (
   input wire pop;
   output wire head_valid;
   output wire [SBT_ME_W-1:0] head_entry;
-  output wire take;
+  output reg take;  // credit return, a cycle after the head is taken
+  output wire empty;
 
   reg [SBT_EVQ_PTR_W:0] sbt_evq_wr_ptr;
+  reg [SBT_EVQ_PTR_W:0] sbt_evq_wr_plus;  // wr_ptr + 1
   reg [SBT_EVQ_PTR_W:0] sbt_evq_seen_ptr;  // write pointer of the previous cycle
   reg [SBT_EVQ_PTR_W:0] sbt_evq_rd_ptr;
   reg [SBT_EVQ_PTR_W:0] sbt_evq_rd_plus;  // rd_ptr + 1
   reg sbt_evq_fresh;  // the macro output holds the head
+  wire sbt_evq_take;
   reg [SBT_ME_W-1:0] sbt_evq_head_copy;
   wire [SBT_EVQ_PTR_W:0] sbt_evq_rd_at;
   // Occupancy, read by the queue checker only.
@@ -55,28 +59,36 @@ module sbt_evq (
   // read of the row being written returns the old word. The head therefore
   // trails the write pointer by one cycle, and no entry bypasses the macros.
   assign head_valid = sbt_evq_rd_ptr != sbt_evq_seen_ptr;
-  assign take = pop && head_valid;
+  assign sbt_evq_take = pop && head_valid;
   assign sbt_evq_count = sbt_evq_wr_ptr - sbt_evq_rd_ptr;
+  assign empty = sbt_evq_wr_ptr == sbt_evq_rd_ptr;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_evq_wr_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
+      sbt_evq_wr_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
       sbt_evq_seen_ptr <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
       sbt_evq_fresh    <= 1'b1;
+      take             <= 1'b0;
     end else if (clear) begin
       sbt_evq_wr_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
+      sbt_evq_wr_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
       sbt_evq_seen_ptr <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_ptr   <= {(SBT_EVQ_PTR_W + 1) {1'b0}};
       sbt_evq_rd_plus  <= {{SBT_EVQ_PTR_W{1'b0}}, 1'b1};
       sbt_evq_fresh    <= 1'b1;
+      take             <= 1'b0;
     end else begin
+      // The push input only selects between two registered pointers.
       if (push) begin
-        sbt_evq_wr_ptr <= sbt_evq_wr_ptr + 1'b1;
+        sbt_evq_wr_ptr  <= sbt_evq_wr_plus;
+        sbt_evq_wr_plus <= sbt_evq_wr_plus + 1'b1;
       end
       sbt_evq_seen_ptr <= sbt_evq_wr_ptr;
-      if (take) begin
+      take <= sbt_evq_take;
+      if (sbt_evq_take) begin
         sbt_evq_rd_ptr  <= sbt_evq_rd_plus;
         sbt_evq_rd_plus <= sbt_evq_rd_plus + 1'b1;
       end

@@ -7,7 +7,8 @@ module tb_sbt_queues;
   localparam int MainDepth = SBT_EVQ_DEPTH;
   localparam int BarrierDepth = SBT_BQ_DEPTH;
   localparam int MaxPush = SBT_BQ_BANKS;
-  localparam longint Latency = 2;  // push to head, in cycles
+  localparam longint MainLatency = 2;  // push to head, in cycles
+  localparam longint BarrierLatency = 3;  // one more for the write register
 
   logic clk_core = 1'b0;
   logic rst_core_n = 1'b0;
@@ -19,6 +20,7 @@ module tb_sbt_queues;
   wire evq_head_valid;
   wire [SBT_ME_W-1:0] evq_head_entry;
   wire evq_take;
+  wire evq_empty;
 
   logic [SBT_BQ_PUSH_W-1:0] bq_push = '0;
   logic [SBT_BQ_BANKS*SBT_BP_W-1:0] bq_push_data = '0;
@@ -26,6 +28,7 @@ module tb_sbt_queues;
   wire bq_head_valid;
   wire [SBT_BP_W-1:0] bq_head_payload;
   wire bq_take;
+  wire bq_empty;
 
   always #1 clk_core = ~clk_core;
 
@@ -38,7 +41,8 @@ module tb_sbt_queues;
       .pop       (evq_pop),
       .head_valid(evq_head_valid),
       .head_entry(evq_head_entry),
-      .take      (evq_take)
+      .take      (evq_take),
+      .empty     (evq_empty)
   );
 
   sbt_bq u_bq (
@@ -50,7 +54,8 @@ module tb_sbt_queues;
       .pop         (bq_pop),
       .head_valid  (bq_head_valid),
       .head_payload(bq_head_payload),
-      .take        (bq_take)
+      .take        (bq_take),
+      .empty       (bq_empty)
   );
 
   // REFERENCE QUEUES
@@ -71,6 +76,23 @@ module tb_sbt_queues;
   int unsigned main_checked;
   int unsigned barrier_checked;
   int barrier_written;  // payloads since the last clear, for the bank of the next push
+
+  // CREDITS
+  // The bench plays the front end: a push spends a credit, and a credit
+  // comes back only through the queue's take output. A take is due exactly
+  // one cycle after a head is taken, and a clear refills the credits and
+  // drops the one in flight.
+  bit main_take_due;
+  bit barrier_take_due;
+  int main_credits;
+  int barrier_credits;
+  bit use_credits;
+  int unsigned main_credit_full;  // credit back with the queue full a cycle ago
+  int unsigned barrier_credit_full;
+  int unsigned main_credit_spent;  // credit spent in the cycle it came back
+  int unsigned barrier_credit_spent;
+  int unsigned main_credit_empty;  // credit back from a queue left empty
+  int unsigned barrier_credit_empty;
 
   // COVERAGE
   int unsigned main_full;
@@ -99,12 +121,17 @@ module tb_sbt_queues;
 
   // CHECKS
   // Outputs are sampled at the edge, before the queues update. A head is
-  // expected exactly when the oldest entry was pushed two cycles back.
+  // expected exactly when the oldest entry was pushed the queue's latency
+  // back.
   always @(posedge clk_core) begin
     if (!rst_core_n) begin
       main_ref.delete();
       barrier_ref.delete();
       barrier_written = 0;
+      main_take_due = 1'b0;
+      barrier_take_due = 1'b0;
+      main_credits = MainDepth;
+      barrier_credits = BarrierDepth;
     end else begin
       check_main();
       check_barrier();
@@ -113,46 +140,87 @@ module tb_sbt_queues;
   end
 
   task automatic check_main();
-    bit expect_valid = main_ref.size() != 0 && main_ref[0].stamp + Latency <= cycle;
+    bit expect_valid = main_ref.size() != 0 && main_ref[0].stamp + MainLatency <= cycle;
+    bit taken = evq_pop && expect_valid;
     if (evq_head_valid !== expect_valid)
       fail($sformatf("main head_valid %0b, expected %0b", evq_head_valid, expect_valid));
     if (evq_head_valid && expect_valid && evq_head_entry !== main_ref[0].data)
       fail($sformatf("main head %h, expected %h", evq_head_entry, main_ref[0].data));
-    if (evq_take !== (evq_pop && evq_head_valid)) fail("main take is not pop and head_valid");
+    if (evq_take !== main_take_due)
+      fail($sformatf(
+           "main take %0b, expected %0b a cycle after the head was taken", evq_take, main_take_due
+           ));
+    if (evq_empty !== (main_ref.size() == 0))
+      fail($sformatf("main empty %0b with %0d entries", evq_empty, main_ref.size()));
     if (evq_pop && !evq_head_valid) main_empty_pop++;
     if (main_ref.size() == MainDepth) main_full++;
-    if (main_ref.size() == MainDepth && evq_take) main_full_take++;
-    if (evq_push && evq_take) main_push_take++;
+    if (main_ref.size() == MainDepth && taken) main_full_take++;
+    if (evq_push && taken) main_push_take++;
     if (evq_head_valid) main_checked++;
-    if (evq_take && main_ref.size() <= 2) main_low_take++;
-    if (evq_take && main_ref.size() >= MainDepth - 2) main_high_take++;
-    if (evq_take && main_was_held) main_held++;
+    if (taken && main_ref.size() <= 2) main_low_take++;
+    if (taken && main_ref.size() >= MainDepth - 2) main_high_take++;
+    if (taken && main_was_held) main_held++;
     main_was_held = evq_head_valid && !evq_pop && !clear;
-    if (evq_take && expect_valid) void'(main_ref.pop_front());
-    if (clear) main_ref.delete();
-    else if (evq_push) main_ref.push_back('{data: evq_push_entry, stamp: cycle});
+
+    // Credits, counted from the take output alone
+    if (evq_take && main_ref.size() + int'(taken) == MainDepth) main_credit_full++;
+    if (evq_take && evq_push) main_credit_spent++;
+    if (evq_take && main_ref.size() == 0) main_credit_empty++;
+    main_credits += int'(evq_take) - int'(evq_push);
+    main_take_due = taken && !clear;
+
+    if (taken) void'(main_ref.pop_front());
+    if (clear) begin
+      main_ref.delete();
+      main_credits = MainDepth;
+    end else if (evq_push) main_ref.push_back('{data: evq_push_entry, stamp: cycle});
+    if (main_credits + main_ref.size() + int'(main_take_due) != MainDepth)
+      fail($sformatf(
+           "main credits %0d with %0d entries held and %0d due",
+           main_credits,
+           main_ref.size(),
+           main_take_due
+           ));
+    if (use_credits && main_credits < 0) fail("main pushed past its credits");
   endtask
 
   task automatic check_barrier();
-    bit expect_valid = barrier_ref.size() != 0 && barrier_ref[0].stamp + Latency <= cycle;
+    bit expect_valid = barrier_ref.size() != 0 && barrier_ref[0].stamp + BarrierLatency <= cycle;
+    bit taken = bq_pop && expect_valid;
     if (bq_head_valid !== expect_valid)
       fail($sformatf("barrier head_valid %0b, expected %0b", bq_head_valid, expect_valid));
     if (bq_head_valid && expect_valid && bq_head_payload !== barrier_ref[0].data)
       fail($sformatf("barrier head %h, expected %h", bq_head_payload, barrier_ref[0].data));
-    if (bq_take !== (bq_pop && bq_head_valid)) fail("barrier take is not pop and head_valid");
+    if (bq_take !== barrier_take_due)
+      fail($sformatf(
+           "barrier take %0b, expected %0b a cycle after the head was taken",
+           bq_take,
+           barrier_take_due
+           ));
+    if (bq_empty !== (barrier_ref.size() == 0))
+      fail($sformatf("barrier empty %0b with %0d payloads", bq_empty, barrier_ref.size()));
     if (bq_pop && !bq_head_valid) barrier_empty_pop++;
     if (barrier_ref.size() == BarrierDepth) barrier_full++;
-    if (barrier_ref.size() == BarrierDepth && bq_take) barrier_full_take++;
-    if (bq_push != 0 && bq_take) barrier_push_take++;
+    if (barrier_ref.size() == BarrierDepth && taken) barrier_full_take++;
+    if (bq_push != 0 && taken) barrier_push_take++;
     if (bq_head_valid) barrier_checked++;
-    if (bq_take && barrier_ref.size() <= 2) barrier_low_take++;
-    if (bq_take && barrier_ref.size() >= BarrierDepth - 2) barrier_high_take++;
-    if (bq_take && barrier_was_held) barrier_held++;
+    if (taken && barrier_ref.size() <= 2) barrier_low_take++;
+    if (taken && barrier_ref.size() >= BarrierDepth - 2) barrier_high_take++;
+    if (taken && barrier_was_held) barrier_held++;
     barrier_was_held = bq_head_valid && !bq_pop && !clear;
-    if (bq_take && expect_valid) void'(barrier_ref.pop_front());
+
+    // Credits, counted from the take output alone
+    if (bq_take && barrier_ref.size() + int'(taken) == BarrierDepth) barrier_credit_full++;
+    if (bq_take && bq_push != 0) barrier_credit_spent++;
+    if (bq_take && barrier_ref.size() == 0) barrier_credit_empty++;
+    barrier_credits += int'(bq_take) - int'(bq_push);
+    barrier_take_due = taken && !clear;
+
+    if (taken) void'(barrier_ref.pop_front());
     if (clear) begin
       barrier_ref.delete();
       barrier_written = 0;
+      barrier_credits = BarrierDepth;
     end else begin
       bank_pushes[barrier_written%SBT_BQ_BANKS][bq_push]++;
       for (int k = 0; k < int'(bq_push); k++) begin
@@ -160,6 +228,14 @@ module tb_sbt_queues;
       end
       barrier_written += int'(bq_push);
     end
+    if (barrier_credits + barrier_ref.size() + int'(barrier_take_due) != BarrierDepth)
+      fail($sformatf(
+           "barrier credits %0d with %0d payloads held and %0d due",
+           barrier_credits,
+           barrier_ref.size(),
+           barrier_take_due
+           ));
+    if (use_credits && barrier_credits < 0) fail("barrier pushed past its credits");
   endtask
 
   // MACRO PORTS
@@ -210,12 +286,19 @@ module tb_sbt_queues;
 
   // Pushes stay within the credits the front end would hold, which are the
   // entries not yet taken at the last edge.
+  // With use_credits set, pushes follow the credits instead, and a credit
+  // can be spent in the cycle it comes back.
   task automatic drive();
     int barrier_space = BarrierDepth - barrier_ref.size();
+    int main_space = MainDepth - main_ref.size();
     int count;
+    if (use_credits) begin
+      main_space = main_credits + int'(evq_take);
+      barrier_space = barrier_credits + int'(bq_take);
+    end
     clear = $urandom_range(999) < clear_per_mille;
     if (clear && (main_ref.size() != 0 || barrier_ref.size() != 0)) busy_clears++;
-    evq_push = main_ref.size() < MainDepth && $urandom_range(99) < main_push_percent;
+    evq_push = main_space > 0 && $urandom_range(99) < main_push_percent;
     evq_push_entry = random_entry();
     evq_pop = $urandom_range(99) < main_pop_percent;
     count = $urandom_range(99) < barrier_push_percent ? $urandom_range(1, MaxPush) : 0;
@@ -321,6 +404,24 @@ module tb_sbt_queues;
               $urandom_range(3) == 0 ? $urandom_range(10) : 0, $urandom_range(20, 300));
     end
 
+    // Credit return at the full end: every credit spent, then each take
+    // refills the queue in the cycle its credit comes back
+    use_credits = 1'b1;
+    traffic(100, 0, 100, 0, 0, 80);
+    traffic(100, 30, 100, 30, 0, 300);
+    traffic(100, 100, 100, 100, 0, 200);
+
+    // Credit return at the empty end: one entry at a time, taken as soon as
+    // it shows, and pushed again on its credit
+    traffic(0, 100, 0, 100, 0, 80);
+    traffic(100, 100, 25, 100, 0, 300);
+    traffic(30, 100, 10, 100, 0, 300);
+
+    // Clears with takes and credits in flight
+    traffic(90, 70, 80, 70, 15, 800);
+    traffic(0, 100, 0, 100, 0, 80);
+    use_credits = 1'b0;
+
     // A core reset in mid-traffic
     traffic(70, 50, 70, 50, 0, 60);
     @(negedge clk_core);
@@ -346,6 +447,13 @@ module tb_sbt_queues;
     if (main_low_take == 0 || barrier_low_take == 0) fail("no take with the queue near empty");
     if (main_high_take == 0 || barrier_high_take == 0) fail("no take with the queue near full");
     if (main_held == 0 || barrier_held == 0) fail("no take of a head held for a cycle");
+    if (main_credit_full == 0 || barrier_credit_full == 0) fail("no credit back from a full queue");
+    if (main_credit_spent == 0 || barrier_credit_spent == 0)
+      fail("no credit spent in the cycle it came back");
+    if (main_credit_empty == 0 || barrier_credit_empty == 0)
+      fail("no credit back from a queue left empty");
+    if (main_credits != MainDepth || barrier_credits != BarrierDepth)
+      fail($sformatf("credits %0d main and %0d barrier at the end", main_credits, barrier_credits));
     for (int bank = 0; bank < SBT_BQ_BANKS; bank++) begin
       for (int count = 1; count <= MaxPush; count++) begin
         if (bank_pushes[bank][count] == 0)
