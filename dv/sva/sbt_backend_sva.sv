@@ -47,10 +47,12 @@ module sbt_packer_sva (
   // FIFO write
   write_has_space :
   assert property (fifo_wr_valid |-> fifo_free != 8'd0);
-  write_whole_word :
-  assert property (fifo_wr_valid |-> fill >= 6'd8);
   write_not_in_clear :
-  assert property (be_clear |-> !fifo_wr_valid && !beat_ready);
+  assert property (be_clear |-> !beat_ready);
+  write_cleared :
+  assert property (be_clear |=> !fifo_wr_valid);
+  write_whole_word :
+  assert property (fifo_wr_valid |-> $past(!be_clear && fill >= 6'd8));
 
   cover_full_carry :
   cover property (fill == 6'd32);
@@ -70,6 +72,8 @@ module sbt_backend_sva (
     input logic bq_pop,
     input logic advance,
     input logic former_ready,
+    input logic skid_valid,
+    input logic valid_s4,
     input logic pass_load,
     input logic pass_first,
     input logic pass_last,
@@ -142,15 +146,29 @@ module sbt_backend_sva (
   pop_needs_payload :
   assert property (bq_pop |-> bq_valid);
   pop_not_in_reset :
-  assert property (fabric_reset |-> !evq_pop && !bq_pop && !pass_load && !fifo_wr_valid);
+  assert property (fabric_reset |-> !evq_pop && !bq_pop && !pass_load);
+  write_not_after_reset :
+  assert property (fabric_reset |=> !fifo_wr_valid);
   pop_moves_pipe :
   assert property (evq_pop || bq_pop |-> advance);
   payloads_in_flight :
-  assert property (payloads_owed >= 0 && payloads_owed <= 3);
+  assert property (payloads_owed >= 0 && payloads_owed <= 4);
   entries_in_flight :
-  assert property (entries_owed >= 0 && entries_owed <= 4);
+  assert property (entries_owed >= 0 && entries_owed <= 5);
   idle_owes_nothing :
   assert property (be_idle |-> payloads_owed == 0 && entries_owed == 0);
+
+  // Skid slot
+  skid_holds_stages :
+  assert property (!fabric_reset |-> advance == (!valid_s4 || !skid_valid));
+  skid_fills :
+  assert property (!fabric_reset && !skid_valid && valid_s4 && !former_ready |=> skid_valid);
+  skid_waits :
+  assert property (!fabric_reset && skid_valid && !former_ready |=> skid_valid);
+  skid_drains :
+  assert property (skid_valid && former_ready |=> !skid_valid);
+  skid_ahead_of_s4 :
+  assert property (skid_valid && former_ready && !fabric_reset |-> pass_load);
 
   // Passes
   former_takes_pass :
@@ -196,6 +214,10 @@ module sbt_backend_sva (
   cover property (pass_load && !pass_last);
   cover_two_ops :
   cover property (pass_load && pass_op_valid == 2'b11);
+  cover_skid_full :
+  cover property (skid_valid && valid_s4 && !former_ready);
+  cover_skid_through :
+  cover property (skid_valid && former_ready && valid_s4);
 
 endmodule
 
@@ -226,13 +248,15 @@ bind sbt_backend sbt_backend_sva u_backend_sva (
     .bq_pop(bq_pop),
     .advance(sbt_be_advance),
     .former_ready(sbt_be_former_ready),
+    .skid_valid(sbt_be_skid_valid),
+    .valid_s4(sbt_be_valid_s4),
     .pass_load(sbt_be_pass_load),
-    .pass_first(sbt_be_first_s4),
-    .pass_last(sbt_be_last_s4),
-    .pass_lanes(sbt_be_lanes_s4),
-    .pass_ctrl(sbt_be_ctrl_s4),
-    .pass_op_valid(sbt_be_op_valid_s4),
-    .pass_op_lane(sbt_be_op_lane_s4),
+    .pass_first(sbt_be_pass_first),
+    .pass_last(sbt_be_pass_last),
+    .pass_lanes(sbt_be_pass_lanes),
+    .pass_ctrl(sbt_be_pass_ctrl),
+    .pass_op_valid(sbt_be_pass_op_valid),
+    .pass_op_lane(sbt_be_pass_op_lane),
     .beat_valid(sbt_be_beat_valid),
     .beat_ready(sbt_be_beat_ready),
     .fifo_wr_valid(fifo_wr_valid),

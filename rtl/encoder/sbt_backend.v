@@ -93,10 +93,10 @@ module sbt_backend (
   end
 
   // PIPELINE CONTROL
-  // Stages s1 to s4 move together. s1 keeps an entry until its last pass
-  // has gone, and every pass reaches the former on its own.
+  // Stages s1 to s4 move together and stop only while the skid slot is full.
   wire sbt_be_advance;
   wire sbt_be_former_ready;
+  reg sbt_be_skid_valid;  // a pass waits for the former
   wire sbt_be_pass_load;
   wire sbt_be_go_s1;
   reg sbt_be_valid_s1;
@@ -107,8 +107,8 @@ module sbt_backend (
   reg sbt_be_barrier_s1;  // the pass holds a barrier lane
   wire sbt_be_last_s1 = sbt_be_lanes_s1[SBT_LANES-1];
 
-  assign sbt_be_advance = !fabric_reset && (!sbt_be_valid_s4 || sbt_be_former_ready);
-  assign sbt_be_pass_load = sbt_be_advance && sbt_be_valid_s4;
+  assign sbt_be_advance = !fabric_reset && (!sbt_be_valid_s4 || !sbt_be_skid_valid);
+  assign sbt_be_pass_load = !fabric_reset && (sbt_be_skid_valid || sbt_be_valid_s4) && sbt_be_former_ready;
   assign sbt_be_go_s1 = sbt_be_valid_s1 && (!sbt_be_barrier_s1 || bq_valid);
   assign evq_pop = sbt_be_advance && evq_valid && (!sbt_be_valid_s1 || (sbt_be_go_s1 && sbt_be_last_s1));
   assign bq_pop = sbt_be_advance && sbt_be_go_s1 && sbt_be_barrier_s1;
@@ -375,6 +375,82 @@ module sbt_backend (
       .op_index_s3(sbt_be_op_index_s3)
   );
 
+  // SKID SLOT
+  // The former's ready reaches only this slot and the former itself. A
+  // pass that leaves s4 while the former is busy waits here, and the slot
+  // goes to the former ahead of s4. Its load enable is a flop output.
+  localparam PASS_W = 3 + SBT_LANES + CTRL_W + SBT_MAP_W + MAP_COUNT_W + OPS * (3 + IDX_W + SBT_ADDR_W +
+      SBT_BE_ALEN_W + SBT_BE_JTC_IDX_W) + SBT_BP_W;
+
+  reg [PASS_W-1:0] sbt_be_skid;
+  wire [PASS_W-1:0] sbt_be_pass_s4;
+  wire [PASS_W-1:0] sbt_be_pass;
+  wire sbt_be_pass_first;
+  wire sbt_be_pass_last;
+  wire sbt_be_pass_flush;
+  wire [SBT_LANES-1:0] sbt_be_pass_lanes;
+  wire [CTRL_W-1:0] sbt_be_pass_ctrl;
+  wire [SBT_MAP_W-1:0] sbt_be_pass_map;
+  wire [MAP_COUNT_W-1:0] sbt_be_pass_map_count;
+  wire [OPS-1:0] sbt_be_pass_op_valid;
+  wire [OPS*IDX_W-1:0] sbt_be_pass_op_lane;
+  wire [OPS*SBT_ADDR_W-1:0] sbt_be_pass_op_value;
+  wire [OPS*SBT_BE_ALEN_W-1:0] sbt_be_pass_op_length;
+  wire [OPS-1:0] sbt_be_pass_op_form;
+  wire [OPS-1:0] sbt_be_pass_op_hit;
+  wire [OPS*SBT_BE_JTC_IDX_W-1:0] sbt_be_pass_op_index;
+  wire [SBT_BP_W-1:0] sbt_be_pass_payload;
+
+  assign sbt_be_pass_s4 = {
+    sbt_be_first_s4,
+    sbt_be_last_s4,
+    sbt_be_flush_s4,
+    sbt_be_lanes_s4,
+    sbt_be_ctrl_s4,
+    sbt_be_map_s4,
+    sbt_be_map_count_s4,
+    sbt_be_op_valid_s4,
+    sbt_be_op_lane_s4,
+    sbt_be_op_value_s4,
+    sbt_be_op_length_s4,
+    sbt_be_op_form_s4,
+    sbt_be_op_hit_s4,
+    sbt_be_op_index_s4,
+    sbt_be_payload_s4
+  };
+  assign sbt_be_pass = sbt_be_skid_valid ? sbt_be_skid : sbt_be_pass_s4;
+  assign {sbt_be_pass_first,
+          sbt_be_pass_last,
+          sbt_be_pass_flush,
+          sbt_be_pass_lanes,
+          sbt_be_pass_ctrl,
+          sbt_be_pass_map,
+          sbt_be_pass_map_count,
+          sbt_be_pass_op_valid,
+          sbt_be_pass_op_lane,
+          sbt_be_pass_op_value,
+          sbt_be_pass_op_length,
+          sbt_be_pass_op_form,
+          sbt_be_pass_op_hit,
+          sbt_be_pass_op_index,
+          sbt_be_pass_payload} = sbt_be_pass;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_be_skid_valid <= 1'b0;
+    end else if (fabric_reset) begin
+      sbt_be_skid_valid <= 1'b0;
+    end else if (sbt_be_skid_valid) begin
+      sbt_be_skid_valid <= !sbt_be_former_ready;
+    end else begin
+      sbt_be_skid_valid <= sbt_be_valid_s4 && !sbt_be_former_ready;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (!sbt_be_skid_valid) sbt_be_skid <= sbt_be_pass_s4;
+  end
+
   // FORMER AND PACKER
   wire sbt_be_beat_valid;
   wire [SBT_BE_BEAT_W-1:0] sbt_be_beat_data;
@@ -393,21 +469,21 @@ module sbt_backend (
       .cfg_bmap(sbt_be_bmap),
       .cfg_sync_config(sbt_be_sync_config),
       .pass_load(sbt_be_pass_load),
-      .pass_first(sbt_be_first_s4),
-      .pass_last(sbt_be_last_s4),
-      .pass_flush(sbt_be_flush_s4),
-      .pass_lanes(sbt_be_lanes_s4),
-      .pass_ctrl(sbt_be_ctrl_s4),
-      .pass_map(sbt_be_map_s4),
-      .pass_map_count(sbt_be_map_count_s4),
-      .pass_op_valid(sbt_be_op_valid_s4),
-      .pass_op_lane(sbt_be_op_lane_s4),
-      .pass_op_value(sbt_be_op_value_s4),
-      .pass_op_length(sbt_be_op_length_s4),
-      .pass_op_form(sbt_be_op_form_s4),
-      .pass_op_hit(sbt_be_op_hit_s4),
-      .pass_op_index(sbt_be_op_index_s4),
-      .pass_payload(sbt_be_payload_s4),
+      .pass_first(sbt_be_pass_first),
+      .pass_last(sbt_be_pass_last),
+      .pass_flush(sbt_be_pass_flush),
+      .pass_lanes(sbt_be_pass_lanes),
+      .pass_ctrl(sbt_be_pass_ctrl),
+      .pass_map(sbt_be_pass_map),
+      .pass_map_count(sbt_be_pass_map_count),
+      .pass_op_valid(sbt_be_pass_op_valid),
+      .pass_op_lane(sbt_be_pass_op_lane),
+      .pass_op_value(sbt_be_pass_op_value),
+      .pass_op_length(sbt_be_pass_op_length),
+      .pass_op_form(sbt_be_pass_op_form),
+      .pass_op_hit(sbt_be_pass_op_hit),
+      .pass_op_index(sbt_be_pass_op_index),
+      .pass_payload(sbt_be_pass_payload),
       .former_ready(sbt_be_former_ready),
       .beat_valid(sbt_be_beat_valid),
       .beat_data(sbt_be_beat_data),
@@ -436,6 +512,6 @@ module sbt_backend (
   );
 
   assign be_idle = !sbt_be_valid_s1 && !sbt_be_valid_s2 && !sbt_be_valid_s3 && !sbt_be_valid_s4 &&
-      sbt_be_former_idle && sbt_be_packer_idle;
+      !sbt_be_skid_valid && sbt_be_former_idle && sbt_be_packer_idle;
 
 endmodule

@@ -68,7 +68,7 @@ module sbt_packer (
   wire [SBT_BE_FILL_W-1:0] sbt_packer_rounded;
   wire sbt_packer_align;
   wire [SBT_BE_FILL_W-1:0] sbt_packer_insert;
-  wire [SBT_BE_FILL_W:0] sbt_packer_end;
+  wire [SBT_BE_FILL_W-1:0] sbt_packer_end;
   wire sbt_packer_accept;
   wire sbt_packer_pad_only;
   wire [SBT_BE_FILL_W-1:0] sbt_packer_fill_next;
@@ -79,14 +79,18 @@ module sbt_packer (
   assign sbt_packer_rounded = sbt_packer_fill + {2'b00, sbt_packer_pad_bytes};
   assign sbt_packer_align = beat_align || sbt_packer_pad_q;
   assign sbt_packer_insert = sbt_packer_align ? sbt_packer_rounded : sbt_packer_fill;
-  assign sbt_packer_end = {1'b0, sbt_packer_insert} + {2'b00, beat_count};
+  assign sbt_packer_end = sbt_packer_insert + {1'b0, beat_count};
 
-  assign beat_ready = !be_clear && (sbt_packer_end <= {1'b0, CARRY_LIMIT});
+  // The ready looks only at the carry and the beat register. Any beat fits
+  // below half a carry, and an aligned one also needs the next frame to
+  // start there, which after an odd word count means at most one word.
+  assign beat_ready = !be_clear && !sbt_packer_mask_q[SBT_BE_BEAT_BYTES] &&
+      !(sbt_packer_align && sbt_packer_odd_q && sbt_packer_mask_q[SBT_BE_WORD_BYTES]);
   assign sbt_packer_accept = beat_valid && beat_ready;
   assign sbt_packer_pad_only = !sbt_packer_accept && sbt_packer_pad_q && !be_clear &&
       (sbt_packer_rounded <= CARRY_LIMIT);
 
-  assign sbt_packer_fill_next = sbt_packer_accept ? sbt_packer_end[SBT_BE_FILL_W-1:0] :
+  assign sbt_packer_fill_next = sbt_packer_accept ? sbt_packer_end :
       sbt_packer_pad_only ? sbt_packer_rounded : sbt_packer_fill;
 
   // BARREL SHIFTER
@@ -132,7 +136,36 @@ module sbt_packer (
   assign sbt_packer_entry_next = sbt_packer_entry_q |
       ((sbt_packer_accept && beat_align) ? (4'b0001 << sbt_packer_insert[4:3]) : 4'b0000);
 
-  assign sbt_packer_pop = !be_clear && sbt_packer_mask_q[SBT_BE_WORD_BYTES-1] && (fifo_free != 0);
+  // FIFO SPACE
+  // The free count is registered on entry, so it has not yet seen the words
+  // written in this cycle and the one before. A word leaves only when the
+  // count covers both and itself.
+  reg sbt_packer_free1_q;  // at least one word free a cycle ago
+  reg sbt_packer_free2_q;
+  reg sbt_packer_free3_q;
+  reg sbt_packer_wr_valid_q;
+  reg sbt_packer_wr_prev_q;  // word written in the cycle before
+  reg [SBT_WORD_W-1:0] sbt_packer_wr_data_q;
+  reg sbt_packer_wr_entry_q;
+  wire sbt_packer_space;
+
+  assign sbt_packer_space = sbt_packer_wr_prev_q ?
+      (sbt_packer_wr_valid_q ? sbt_packer_free3_q : sbt_packer_free2_q) :
+      (sbt_packer_wr_valid_q ? sbt_packer_free2_q : sbt_packer_free1_q);
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_packer_free1_q <= 1'b0;
+      sbt_packer_free2_q <= 1'b0;
+      sbt_packer_free3_q <= 1'b0;
+    end else begin
+      sbt_packer_free1_q <= fifo_free != 0;
+      sbt_packer_free2_q <= fifo_free > 1;
+      sbt_packer_free3_q <= fifo_free > 2;
+    end
+  end
+
+  assign sbt_packer_pop = !be_clear && sbt_packer_mask_q[SBT_BE_WORD_BYTES-1] && sbt_packer_space;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -169,9 +202,29 @@ module sbt_packer (
   end
 
   // FIFO WRITE
-  assign fifo_wr_valid = sbt_packer_pop;
-  assign fifo_wr_data  = sbt_packer_carry_q[SBT_WORD_W-1:0];
-  assign fifo_wr_entry = sbt_packer_entry_q[0];
-  assign packer_idle   = !sbt_packer_mask_q[0] && !sbt_packer_pad_q;
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_packer_wr_valid_q <= 1'b0;
+      sbt_packer_wr_prev_q  <= 1'b0;
+    end else if (be_clear) begin
+      sbt_packer_wr_valid_q <= 1'b0;
+      sbt_packer_wr_prev_q  <= 1'b0;
+    end else begin
+      sbt_packer_wr_valid_q <= sbt_packer_pop;
+      sbt_packer_wr_prev_q  <= sbt_packer_wr_valid_q;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (sbt_packer_pop) begin
+      sbt_packer_wr_data_q  <= sbt_packer_carry_q[SBT_WORD_W-1:0];
+      sbt_packer_wr_entry_q <= sbt_packer_entry_q[0];
+    end
+  end
+
+  assign fifo_wr_valid = sbt_packer_wr_valid_q;
+  assign fifo_wr_data  = sbt_packer_wr_data_q;
+  assign fifo_wr_entry = sbt_packer_wr_entry_q;
+  assign packer_idle   = !sbt_packer_mask_q[0] && !sbt_packer_pad_q && !sbt_packer_wr_valid_q;
 
 endmodule
