@@ -32,6 +32,18 @@ package tb_backend_pkg;
   int unsigned length_seen[9];
   int ready_percent = 100;
 
+  // Former ready patterns: random, low runs of a set length, low only in
+  // the cycle a pass reaches s4, or high only in that cycle
+  typedef enum {
+    READY_RANDOM,
+    READY_RUNS,
+    READY_FALL_ON_ARRIVAL,
+    READY_RISE_ON_ARRIVAL
+  } ready_mode_t;
+  ready_mode_t ready_mode = READY_RANDOM;
+  int ready_low_cycles = 1;
+  bit pass_arriving;  // a pass enters s4 at the next edge
+
   logic [1:0] expect_va_code;
   logic [5:0] expect_bmap;
   logic [15:0] expect_sync_config;

@@ -33,9 +33,39 @@ module sbt_former (
 
   import tb_backend_pkg::*;
 
+  int run_left;  // cycles left in the current low or high run
+  int waited;  // cycles since ready was last high
+  bit arrival_odd;
+
   always_ff @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) former_ready <= 1'b0;
-    else former_ready <= $urandom_range(99) < ready_percent;
+    if (!rst_core_n) begin
+      former_ready <= 1'b0;
+      run_left <= 0;
+      waited <= 0;
+      arrival_odd <= 1'b0;
+    end else begin
+      case (ready_mode)
+        READY_RUNS: begin
+          if (run_left == 0) begin
+            former_ready <= !former_ready;
+            run_left <= former_ready ? ready_low_cycles - 1 : $urandom_range(5);
+          end else begin
+            run_left <= run_left - 1;
+          end
+        end
+        READY_FALL_ON_ARRIVAL: former_ready <= !pass_arriving;
+        // Every other arrival raises ready and the others leave it low, so
+        // ready also rises while the slot holds the pass before. Nothing
+        // arrives while the slot and s4 are both full, so ready also rises
+        // after a few cycles without an arrival.
+        READY_RISE_ON_ARRIVAL: begin
+          if (pass_arriving) arrival_odd <= !arrival_odd;
+          former_ready <= (pass_arriving && !arrival_odd) || waited >= 3;
+          waited <= (pass_arriving || waited >= 3) ? 0 : waited + 1;
+        end
+        default: former_ready <= $urandom_range(99) < ready_percent;
+      endcase
+    end
   end
 
   assign beat_valid  = 1'b0;

@@ -304,6 +304,32 @@ module tb_sbt_backend;
     end
   end
 
+  // SKID SLOT EVENTS
+  // Stimulus timing only. The passes themselves are still held against the
+  // model.
+  int unsigned skid_fills;  // a pass went into the slot
+  int unsigned skid_holds;  // the slot and s4 both held a pass
+  int unsigned ready_fell_on_arrival;
+  int unsigned ready_rose_on_arrival;
+  int unsigned ready_rose_behind_skid;  // and the slot went first
+  bit arrived_q;
+  bit ready_q;
+
+  always_comb pass_arriving = dut.sbt_be_advance && dut.sbt_be_valid_s3;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && !fabric_reset) begin
+      if (!dut.sbt_be_skid_valid && dut.sbt_be_valid_s4 && !dut.sbt_be_former_ready) skid_fills++;
+      if (dut.sbt_be_skid_valid && dut.sbt_be_valid_s4 && !dut.sbt_be_former_ready) skid_holds++;
+      if (arrived_q && ready_q && !dut.sbt_be_former_ready) ready_fell_on_arrival++;
+      if (arrived_q && !ready_q && dut.sbt_be_former_ready) ready_rose_on_arrival++;
+      if (arrived_q && !ready_q && dut.sbt_be_former_ready && dut.sbt_be_skid_valid)
+        ready_rose_behind_skid++;
+    end
+    arrived_q <= pass_arriving;
+    ready_q   <= dut.sbt_be_former_ready;
+  end
+
   // Model the entry, then hand it and its payloads to the queues
   task automatic send(input entry_t entry, input payload_t payloads[$], input string name);
     model_entry(entry, payloads, name);
@@ -762,8 +788,34 @@ module tb_sbt_backend;
     end
   endtask
 
+  // One skid case: the directed set and a random run under one ready
+  // pattern, with the events it must have produced
+  task automatic skid_case(input string name, input ready_mode_t mode, input int low_cycles);
+    int unsigned fills = skid_fills;
+    int unsigned holds = skid_holds;
+    int unsigned fell = ready_fell_on_arrival;
+    int unsigned rose = ready_rose_on_arrival;
+    int unsigned behind = ready_rose_behind_skid;
+    ready_mode = mode;
+    ready_low_cycles = low_cycles;
+    directed_set(name);
+    random_run(name, 400);
+    drain(name);
+    ready_mode = READY_RANDOM;
+    if (skid_fills == fills) fail($sformatf("%s: no pass went into the skid slot", name));
+    if (mode == READY_RUNS && low_cycles > 1 && skid_holds - holds < 20 * 2)
+      fail($sformatf(
+           "%s: the stages held behind a full slot for %0d cycles only", name, skid_holds - holds));
+    if (mode == READY_FALL_ON_ARRIVAL && ready_fell_on_arrival == fell)
+      fail($sformatf("%s: ready never fell as a pass arrived", name));
+    if (mode == READY_RISE_ON_ARRIVAL && (ready_rose_on_arrival == rose ||
+                                          ready_rose_behind_skid == behind))
+      fail($sformatf("%s: ready never rose as a pass arrived behind a full slot", name));
+  endtask
+
   // SEQUENCE
   int unsigned seed;
+  bit skid_only;
   int widths[4] = '{39, 48, 57, 64};
   int sizes[4] = '{0, 4, 8, 16};
 
@@ -777,50 +829,70 @@ module tb_sbt_backend;
     rst_core_n = 1'b1;
     @(negedge clk_core);
 
-    // Directed, back to back, then with stalls and late payloads
-    configure(48, 32, 16, 8);
-    ready_percent = 100;
-    directed_set("plain");
-    drain("plain");
-    ready_percent  = 40;
-    bq_gap_percent = 60;
-    directed_set("stalled");
-    drain("stalled");
-    configure(64, 1, 4, 0);
-    eviction_set();
-    drain("eviction");
-    bq_gap_percent = 0;
-    ready_percent  = 100;
-    eviction_set();
-    drain("eviction plain");
+    // +skid_only runs the skid cases alone, to show what each one catches.
+    skid_only = $test$plusargs("skid_only");
 
-    // Random, every VA width and cache size, with and without stalls
-    for (int phase = 0; phase < 8; phase++) begin
-      configure(widths[phase%4], $urandom_range(1, 32), sizes[(phase+phase/4)%4], $urandom_range(32
-                ));
-      walk = canonical({$urandom, $urandom}, va);
-      foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
-      barrier_percent = phase % 2 == 1 ? 7 : 2;
-      ready_percent   = phase >= 4 ? 50 : 100;
-      evq_gap_percent = phase >= 2 ? 20 : 0;
-      bq_gap_percent  = phase >= 2 ? 30 : 0;
-      random_run($sformatf("phase %0d", phase), 1200);
-      drain($sformatf("phase %0d", phase));
+    // Directed, back to back, then with stalls and late payloads
+    if (!skid_only) begin
+      configure(48, 32, 16, 8);
+      ready_percent = 100;
+      directed_set("plain");
+      drain("plain");
+      ready_percent  = 40;
+      bq_gap_percent = 60;
+      directed_set("stalled");
+      drain("stalled");
+      configure(64, 1, 4, 0);
+      eviction_set();
+      drain("eviction");
+      bq_gap_percent = 0;
+      ready_percent  = 100;
+      eviction_set();
+      drain("eviction plain");
+
+      // Random, every VA width and cache size, with and without stalls
+      for (int phase = 0; phase < 8; phase++) begin
+        configure(widths[phase%4], $urandom_range(1, 32), sizes[(phase+phase/4)%4], $urandom_range(
+                  32));
+        walk = canonical({$urandom, $urandom}, va);
+        foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
+        barrier_percent = phase % 2 == 1 ? 7 : 2;
+        ready_percent   = phase >= 4 ? 50 : 100;
+        evq_gap_percent = phase >= 2 ? 20 : 0;
+        bq_gap_percent  = phase >= 2 ? 30 : 0;
+        random_run($sformatf("phase %0d", phase), 1200);
+        drain($sformatf("phase %0d", phase));
+      end
     end
 
-    // Clear in mid-traffic, then carry on from a cleared reference
-    ready_percent = 60;
-    random_run("before clear", 40);
-    clear_back_end();
-    random_run("after clear", 300);
-    drain("after clear");
+    // Skid slot under set ready patterns, with late payloads and gaps
+    configure(48, 8, 8, 16);
+    walk = canonical({$urandom, $urandom}, va);
+    foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
+    barrier_percent = 7;
+    evq_gap_percent = 0;
+    bq_gap_percent  = 20;
+    skid_case("ready low one cycle", READY_RUNS, 1);
+    skid_case("ready low many cycles", READY_RUNS, 40);
+    skid_case("ready falls as a pass arrives", READY_FALL_ON_ARRIVAL, 0);
+    skid_case("ready rises as a pass arrives", READY_RISE_ON_ARRIVAL, 0);
+    bq_gap_percent = 0;
 
-    if (pass_count_seen[3] == 0 || pass_count_seen[4] == 0)
-      fail("no entry of three or four passes");
-    if (hits_checked == 0 || xor_checked == 0) fail("no cache hit or no XOR form checked");
-    if (bq_waits == 0) fail("the back end never waited on a late payload");
-    for (int n = 1; n <= 8; n++) begin
-      if (length_seen[n] == 0) fail($sformatf("no result of %0d bytes", n));
+    // Clear in mid-traffic, then carry on from a cleared reference
+    if (!skid_only) begin
+      ready_percent = 60;
+      random_run("before clear", 40);
+      clear_back_end();
+      random_run("after clear", 300);
+      drain("after clear");
+
+      if (pass_count_seen[3] == 0 || pass_count_seen[4] == 0)
+        fail("no entry of three or four passes");
+      if (hits_checked == 0 || xor_checked == 0) fail("no cache hit or no XOR form checked");
+      if (bq_waits == 0) fail("the back end never waited on a late payload");
+      for (int n = 1; n <= 8; n++) begin
+        if (length_seen[n] == 0) fail($sformatf("no result of %0d bytes", n));
+      end
     end
     if (errors == 0 && passes_checked > 0)
       $display(

@@ -114,9 +114,11 @@ module tb_sbt_queues;
   bit barrier_was_held;
   int unsigned bank_pushes[SBT_BQ_BANKS][MaxPush+1];
 
+  string section = "reset";
+
   function automatic void fail(input string what);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors <= 20) $display("ERROR cycle %0d, %s: %s", cycle, section, what);
   endfunction
 
   // CHECKS
@@ -360,6 +362,15 @@ module tb_sbt_queues;
     cycle = 0;
     idle(4);
 
+    // +credit_only runs the credit phases alone, to show what each one
+    // catches.
+    if ($test$plusargs("credit_only")) begin
+      release_reset(0, 0, 0, 0);
+      credit_phases();
+      idle(4);
+      finish_credits();
+    end
+
     // Fill both queues to the brim from the first cycle out of reset, hold,
     // then drain past empty
     release_reset(100, 0, 100, 0);
@@ -404,23 +415,7 @@ module tb_sbt_queues;
               $urandom_range(3) == 0 ? $urandom_range(10) : 0, $urandom_range(20, 300));
     end
 
-    // Credit return at the full end: every credit spent, then each take
-    // refills the queue in the cycle its credit comes back
-    use_credits = 1'b1;
-    traffic(100, 0, 100, 0, 0, 80);
-    traffic(100, 30, 100, 30, 0, 300);
-    traffic(100, 100, 100, 100, 0, 200);
-
-    // Credit return at the empty end: one entry at a time, taken as soon as
-    // it shows, and pushed again on its credit
-    traffic(0, 100, 0, 100, 0, 80);
-    traffic(100, 100, 25, 100, 0, 300);
-    traffic(30, 100, 10, 100, 0, 300);
-
-    // Clears with takes and credits in flight
-    traffic(90, 70, 80, 70, 15, 800);
-    traffic(0, 100, 0, 100, 0, 80);
-    use_credits = 1'b0;
+    credit_phases();
 
     // A core reset in mid-traffic
     traffic(70, 50, 70, 50, 0, 60);
@@ -434,6 +429,41 @@ module tb_sbt_queues;
     idle(4);
     finish();
   end
+
+  task automatic credit_phases();
+    // Credit return at the full end: every credit spent, then each take
+    // refills the queue in the cycle its credit comes back
+    use_credits = 1'b1;
+    section = "credits at the full end";
+    traffic(100, 0, 100, 0, 0, 80);
+    traffic(100, 30, 100, 30, 0, 300);
+    traffic(100, 100, 100, 100, 0, 200);
+
+    // Credit return at the empty end: every head taken as soon as it shows,
+    // and pushed again on its credit
+    section = "credits at the empty end";
+    traffic(0, 100, 0, 100, 0, 80);
+    traffic(100, 100, 25, 100, 0, 300);
+    traffic(30, 100, 10, 100, 0, 300);
+
+    // Clears with takes and credits in flight
+    section = "credits across clears";
+    traffic(90, 70, 80, 70, 15, 800);
+    traffic(0, 100, 0, 100, 0, 80);
+    use_credits = 1'b0;
+    section = "after the credit phases";
+  endtask
+
+  task automatic finish_credits();
+    if (main_credit_full == 0 || barrier_credit_full == 0) fail("no credit back from a full queue");
+    if (main_credit_spent == 0 || barrier_credit_spent == 0)
+      fail("no credit spent in the cycle it came back");
+    if (main_credit_empty == 0 || barrier_credit_empty == 0)
+      fail("no credit back from a queue left empty");
+    if (errors == 0) $display("PASS sbt_evq sbt_bq credit phases seed %0d", seed);
+    else $fatal(1, "FAIL sbt_evq sbt_bq credit phases seed %0d: %0d errors", seed, errors);
+    $finish;
+  endtask
 
   task automatic finish();
     if (main_ref.size() != 0 || barrier_ref.size() != 0)
