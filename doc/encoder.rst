@@ -236,6 +236,80 @@ The former keeps its map state across the passes of one entry and writes
 at most three packets a cycle, one of them at most a barrier, in beats of
 up to 16 bytes to the packer.
 
+Back-end flow control
+---------------------
+
+Stages s1 to s4 of the back end move on one enable, and we drive it from
+flops only. It is low while s4 holds a pass and the skid slot in front of
+the former is full, and while the back end is being cleared. The former's
+ready depends on its packet window, so it reaches only the skid slot and
+the former's own registers. Nothing that the former or the packer works
+out in a cycle reaches the stage enables, the queues' read side or the
+jump-target cache in that cycle.
+
+- The skid slot holds one whole pass (427 bits, every field the former
+  reads). A pass in s4 that the former does not take moves into the slot,
+  and the slot always goes to the former ahead of s4, so passes keep their
+  order. While the slot is full the former is busy with the pass ahead of
+  it, and it takes the slot as soon as it finishes, so the former never
+  waits on the stages. Its load enable is the slot's own valid flop.
+- The packer takes a beat while its carry holds at most 16 bytes. An
+  aligned beat, or any beat after a flush, also needs the next frame to
+  start within the carry's first half, which after an odd number of words
+  means at most 8 bytes held. The ready is therefore a function of the
+  carry's fill mask, the word parity, the pending pad and the beat
+  register's align flag, all of them flops. Full 16-byte beats still
+  sustain one word a cycle.
+- The back end clears a cycle after ``fabric_reset`` rises and restarts a
+  cycle after it falls, from a registered copy, because the reset fans out
+  to every stage. The queues take ``fabric_reset`` directly, so they never
+  accept a push after the front end has refilled its credits.
+
+Each queue returns its takes through a flop, so a credit reaches the front
+end one cycle after the back end took the head. A clear drops a credit in flight, because the front end
+refills its credits in the same cycle. The barrier queue registers each
+push before it writes the banks, so the bank enables and the write gating
+are driven from flops. A payload is readable one cycle later than a main
+entry, but the back end reads it only when a pass reaches the barrier
+lane, one cycle after it took the entry, so no pass waits for it.
+
+==================================  ==========  =============
+cycle, from the push at cycle 0     main queue  barrier queue
+==================================  ==========  =============
+head valid                          2           3
+head taken                          t           t
+credit on ``take``                  t + 1       t + 1
+==================================  ==========  =============
+
+The FIFO write (``fifo_wr_valid``, ``fifo_wr_data``, ``fifo_wr_entry``)
+leaves flops, and the packer decides each word a cycle ahead. It registers
+``fifo_free`` on entry, so the count it reads is a cycle old and has not
+seen the word being written now or the one written in the cycle before.
+The packer releases a word only when that count covers those words and
+the new one, which leaves no path from ``fifo_free`` through the encoder
+back to the FIFO. The FIFO still fills to its last word, but near full the
+packer sees a word freed by the reader a cycle later than it used to.
+
+``back_idle`` is registered too, so it rises a cycle after the last word
+is written. It also falls a cycle late, and that is safe because the front
+end holds ``fe_idle`` low from the admission of a group until the credit
+of its last entry has returned, so ``enc_idle`` never reads idle with data
+in flight.
+
+``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
+with 65% of the core period outside the unit on every boundary port.
+
+==========================================  ========  ===========
+result (``make synth-enc_back``)            measured  design rule
+==========================================  ========  ===========
+worst setup slack, slow corner              292.8 ps  250 ps
+worst hold slack, slow and fast corners     33.3 ps   0 ps
+cells, macros not counted                   39,666
+==========================================  ========  ===========
+
+The worst setup path runs from ``me_push`` into the main queue's write
+pointer.
+
 Synthesis
 ---------
 
