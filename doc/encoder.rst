@@ -288,7 +288,10 @@ seen the word being written now or the one written in the cycle before.
 The packer releases a word only when that count covers those words and
 the new one, which leaves no path from ``fifo_free`` through the encoder
 back to the FIFO. The FIFO still fills to its last word, but near full the
-packer sees a word freed by the reader a cycle later than it used to.
+packer sees a word freed by the reader a cycle later than it used to. A
+word released in the cycle before a fabric reset meets the FIFO already
+closed (``fifo_free`` reads 0) and is refused, which loses nothing because
+the reset discards the hart's stream anyway.
 
 ``back_idle`` is registered too, so it rises a cycle after the last word
 is written. It also falls a cycle late, and that is safe because the front

@@ -45,8 +45,11 @@ module sbt_packer_sva (
   assert property (fill <= 6'd32);
 
   // FIFO write
+  // A word released before a fabric reset can meet the FIFO already closed
+  // in the reset's first cycle. The FIFO refuses it, and the packer clears
+  // on the next edge, so a write without space is legal only then.
   write_has_space :
-  assert property (fifo_wr_valid |-> fifo_free != 8'd0);
+  assert property (fifo_wr_valid && fifo_free == 8'd0 |=> be_clear);
   write_not_in_clear :
   assert property (be_clear |-> !beat_ready);
   write_cleared :
@@ -200,9 +203,9 @@ module sbt_backend_sva (
   pass_op_order :
   assert property (pass_load && pass_op_valid[1] |-> pass_compress[op_lane[1]] && op_lane[1] > op_lane[0]);
 
-  // Packer side
+  // Packer side, a write without space only as a fabric reset begins
   write_has_space :
-  assert property (fifo_wr_valid |-> fifo_free != 8'd0);
+  assert property (fifo_wr_valid && fifo_free == 8'd0 |=> fabric_reset);
   idle_means_quiet :
   assert property (be_idle |-> !beat_valid && !fifo_wr_valid);
   reset_clears :

@@ -816,6 +816,7 @@ module tb_sbt_backend;
   // SEQUENCE
   int unsigned seed;
   bit skid_only;
+  int only_case;
   int widths[4] = '{39, 48, 57, 64};
   int sizes[4] = '{0, 4, 8, 16};
 
@@ -829,8 +830,10 @@ module tb_sbt_backend;
     rst_core_n = 1'b1;
     @(negedge clk_core);
 
-    // +skid_only runs the skid cases alone, to show what each one catches.
+    // +skid_only runs the skid cases alone, and +skid_case=n only the n-th,
+    // to show what each one catches.
     skid_only = $test$plusargs("skid_only");
+    if (!$value$plusargs("skid_case=%d", only_case)) only_case = 0;
 
     // Directed, back to back, then with stalls and late payloads
     if (!skid_only) begin
@@ -872,10 +875,12 @@ module tb_sbt_backend;
     barrier_percent = 7;
     evq_gap_percent = 0;
     bq_gap_percent  = 20;
-    skid_case("ready low one cycle", READY_RUNS, 1);
-    skid_case("ready low many cycles", READY_RUNS, 40);
-    skid_case("ready falls as a pass arrives", READY_FALL_ON_ARRIVAL, 0);
-    skid_case("ready rises as a pass arrives", READY_RISE_ON_ARRIVAL, 0);
+    if (only_case == 0 || only_case == 1) skid_case("ready low one cycle", READY_RUNS, 1);
+    if (only_case == 0 || only_case == 2) skid_case("ready low many cycles", READY_RUNS, 40);
+    if (only_case == 0 || only_case == 3)
+      skid_case("ready falls as a pass arrives", READY_FALL_ON_ARRIVAL, 0);
+    if (only_case == 0 || only_case == 4)
+      skid_case("ready rises as a pass arrives", READY_RISE_ON_ARRIVAL, 0);
     bq_gap_percent = 0;
 
     // Clear in mid-traffic, then carry on from a cleared reference
