@@ -36,8 +36,8 @@ module sbt_ingress_sva (
     input logic        sbt_ing_drop_q,
     input logic        sbt_ing_stall_en,
     input logic        sbt_ing_stall_block_q,
-    input logic [15:0] sbt_ing_stall_run_q,
-    input logic [15:0] sbt_ing_stall_limit,
+    input logic [15:0] sbt_ing_stall_held_q,
+    input logic [15:0] sbt_ing_stall_last,
     input logic [ 7:0] fifo_free,
     input logic [ 7:0] sbt_ing_ovf_space
 );
@@ -138,7 +138,9 @@ module sbt_ingress_sva (
   a_ovf_marker_rule :
   assert property (sbt_ing_mark_ovf_s4 |->
                    sbt_ing_drop_q && sbt_ing_credits >= SBT_OVF_CREDITS &&
-                   sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS && fifo_free >= sbt_ing_ovf_space);
+                   sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS && $past(
+      fifo_free, 2
+  ) >= sbt_ing_ovf_space);
   a_marker_demand :
   assert property (sbt_ing_mark_ovf_s4 || sbt_ing_mark_stop_s4 |->
                    int'(sbt_ing_bq_charge_s4) ==
@@ -166,8 +168,7 @@ module sbt_ingress_sva (
   a_stall_needs_mode :
   assert property (stall |-> sbt_ing_stall_en);
   a_stall_within_limit :
-  assert property (stall |-> sbt_ing_stall_run_q != 0 &&
-                   sbt_ing_stall_run_q <= sbt_ing_stall_limit);
+  assert property (stall |-> sbt_ing_stall_held_q <= sbt_ing_stall_last);
   a_stall_mode_no_drop :
   assert property (drop_start && sbt_ing_stall_en |-> excuse_age < StallSettle);
 
@@ -295,15 +296,21 @@ module sbt_frontend_sva #(
     input logic [           5:0] sbt_ing_bmap,
     input logic                  sbt_syn_per_charge_s5,
     input logic                  sbt_syn_hold_s7,
-    input logic                  sbt_syn_release_s7
+    input logic                  sbt_syn_release_s7,
+    input logic                  sbt_fe_reset_q,
+    input logic                  sbt_fe_me_push_s7,
+    input logic [           2:0] sbt_fe_bp_push_s7
 );
 
   `include "sbt_defs.vh"
   `include "sbt_fe_defs.vh"
 
-  localparam int Stages = 3;  // from admission to the write in stage 7
+  localparam int Stages = 3;  // from admission to stage 7, registered out in stage 8
 
+  logic              any_reset;
   logic              fabric_reset_q;
+  logic              push_due;
+  int                payloads_due;
   logic [Stages-1:0] charge_valid;
   int                bq_charge      [Stages];
   logic [       1:0] per_charge;
@@ -321,7 +328,11 @@ module sbt_frontend_sva #(
 
   default clocking cb @(posedge clk_core);
   endclocking
-  default disable iff (!rst_core_n || fabric_reset || fabric_reset_q);
+  // The front end clears a cycle after the port's fabric reset, so the
+  // shadow is held clear through both.
+  assign any_reset = fabric_reset | sbt_fe_reset_q;
+
+  default disable iff (!rst_core_n || any_reset || fabric_reset_q);
 
   function automatic logic canonical(input logic [63:0] addr, input logic [1:0] va);
     int width;
@@ -348,8 +359,9 @@ module sbt_frontend_sva #(
   // CREDIT SHADOW
   // Every admitted group or marker that sends something reaches stage 7
   // exactly three cycles later, and a periodic sync placed in stage 5 two
-  // cycles later. The shadow counts what is charged, what is written and
-  // what comes back, so the admission counters can be checked against it.
+  // cycles later. Stage 8 writes the queues a cycle after that. The shadow counts
+  // what is charged, what is written and what comes back, so the admission
+  // counters can be checked against it.
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       fabric_reset_q <= 1'b0;
@@ -358,9 +370,13 @@ module sbt_frontend_sva #(
       per_charge <= '0;
       me_count <= 0;
       bq_count <= 0;
+      push_due <= 1'b0;
+      payloads_due <= 0;
     end else begin
-      fabric_reset_q <= fabric_reset;
-      if (fabric_reset) begin
+      fabric_reset_q <= any_reset;
+      push_due <= charge_valid[Stages-1] & ~sbt_syn_release_s7;
+      payloads_due <= bq_charge[Stages-1] + int'(per_charge[1]);
+      if (any_reset) begin
         charge_valid <= '0;
         bq_charge <= '{default: 0};
         per_charge <= '0;
@@ -489,15 +505,21 @@ module sbt_frontend_sva #(
   a_stage7_matches_charge :
   assert property (sbt_syn_hold_s7 == charge_valid[Stages-1]);
   a_main_balance :
-  assert property (int'(sbt_ing_credits) + me_count + me_charged == SBT_EVQ_DEPTH);
+  assert property (int'(sbt_ing_credits) + me_count + me_charged + int'(me_push) == SBT_EVQ_DEPTH);
   a_barrier_balance :
-  assert property (int'(sbt_ing_bq_credits) + bq_count + bq_charged == SBT_BQ_DEPTH);
+  assert property (int'(sbt_ing_bq_credits) + bq_count + bq_charged + int'(bp_push) ==
+                   SBT_BQ_DEPTH);
   a_main_written_charged :
-  assert property (me_push |-> charge_valid[Stages-1]);
+  assert property (sbt_fe_me_push_s7 |-> charge_valid[Stages-1]);
   a_main_release_or_push :
-  assert property (charge_valid[Stages-1] |-> int'(me_push) + int'(sbt_syn_release_s7) == 1);
+  assert property (charge_valid[Stages-1] |->
+                   int'(sbt_fe_me_push_s7) + int'(sbt_syn_release_s7) == 1);
+  a_main_written_next :
+  assert property (me_push == push_due);
   a_barrier_written_charged :
-  assert property (int'(bp_push) == bq_charge[Stages-1] + int'(per_charge[1]));
+  assert property (int'(sbt_fe_bp_push_s7) == bq_charge[Stages-1] + int'(per_charge[1]));
+  a_barrier_written_next :
+  assert property (int'(bp_push) == payloads_due);
   a_main_within_depth :
   assert property (me_count <= SBT_EVQ_DEPTH);
   a_barrier_within_depth :
@@ -562,8 +584,8 @@ bind sbt_ingress sbt_ingress_sva u_ingress_sva (
     .sbt_ing_drop_q       (sbt_ing_drop_q),
     .sbt_ing_stall_en     (sbt_ing_stall_en),
     .sbt_ing_stall_block_q(sbt_ing_stall_block_q),
-    .sbt_ing_stall_run_q  (sbt_ing_stall_run_q),
-    .sbt_ing_stall_limit  (sbt_ing_stall_limit),
+    .sbt_ing_stall_held_q (sbt_ing_stall_held_q),
+    .sbt_ing_stall_last   (sbt_ing_stall_last),
     .fifo_free            (fifo_free),
     .sbt_ing_ovf_space    (sbt_ing_ovf_space)
 );
@@ -615,5 +637,8 @@ bind sbt_frontend sbt_frontend_sva #(
     .sbt_ing_bmap         (sbt_ing_bmap),
     .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
     .sbt_syn_hold_s7      (sbt_syn_hold_s7),
-    .sbt_syn_release_s7   (sbt_syn_release_s7)
+    .sbt_syn_release_s7   (sbt_syn_release_s7),
+    .sbt_fe_reset_q       (sbt_fe_reset_q),
+    .sbt_fe_me_push_s7    (sbt_fe_me_push_s7),
+    .sbt_fe_bp_push_s7    (sbt_fe_bp_push_s7)
 );

@@ -68,7 +68,7 @@ module sbt_frontend (
   input wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   input wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
   output wire stall;
-  output wire trigger;
+  output reg trigger;
   input wire [SBT_TIME_W-1:0] time_count;
   input wire [SBT_CFG_W-1:0] cfg_hart;
   input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
@@ -81,14 +81,22 @@ module sbt_frontend (
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
-  output wire me_push;
-  output wire [SBT_ME_W-1:0] me_entry;
-  output wire [SBT_BQ_PUSH_W-1:0] bp_push;
-  output wire [SBT_LANES*SBT_BP_W-1:0] bp_data;
+  output reg me_push;
+  output reg [SBT_ME_W-1:0] me_entry;
+  output reg [SBT_BQ_PUSH_W-1:0] bp_push;
+  output reg [SBT_LANES*SBT_BP_W-1:0] bp_data;
   input wire evq_take;
   input wire bq_take;
   output reg fe_idle;
   output wire [SBT_OVF_CNT_W-1:0] ovf_count_gray;
+
+  // BOUNDARY
+  reg sbt_fe_reset_q;
+  wire sbt_fe_trigger_s4;
+  wire sbt_fe_me_push_s7;
+  wire [SBT_ME_W-1:0] sbt_fe_me_entry_s7;
+  wire [SBT_BQ_PUSH_W-1:0] sbt_fe_bp_push_s7;
+  wire [SBT_LANES*SBT_BP_W-1:0] sbt_fe_bp_data_s7;
 
   // INGRESS
   wire [SBT_LANES-1:0] sbt_ing_valid_s1;
@@ -177,10 +185,23 @@ module sbt_frontend (
   wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
   wire sbt_bmp_empty;
 
+  // FABRIC RESET
+  // The fabric reset is registered before any logic uses it, so the front
+  // end clears a cycle after the queues do. The output pushes are also
+  // cleared by the port itself to cover that cycle.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fe_reset_q <= 1'b0;
+    end else begin
+      sbt_fe_reset_q <= fabric_reset;
+    end
+  end
+
   sbt_ingress u_ingress (
       .clk_core             (clk_core),
       .rst_core_n           (rst_core_n),
-      .fabric_reset         (fabric_reset),
+      .fabric_reset         (sbt_fe_reset_q),
+      .fabric_reset_port    (fabric_reset),
       .rt_valid             (rt_valid),
       .rt_start             (rt_start),
       .rt_size              (rt_size),
@@ -258,13 +279,13 @@ module sbt_frontend (
       .sbt_ing_en_rise_s4(sbt_ing_en_rise_s4),
       .sbt_flt_trace_s4(sbt_flt_trace_s4),
       .sbt_flt_on_q(sbt_flt_on_q),
-      .sbt_flt_trigger_s4(trigger)
+      .sbt_flt_trigger_s4(sbt_fe_trigger_s4)
   );
 
   sbt_sync u_sync (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
-      .fabric_reset(fabric_reset),
+      .fabric_reset(sbt_fe_reset_q),
       .time_count(time_count),
       .sbt_ing_kind_s1(sbt_ing_kind_s1),
       .sbt_ing_taken_s1(sbt_ing_taken_s1),
@@ -316,7 +337,7 @@ module sbt_frontend (
   sbt_sync_count u_sync_count (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
-      .fabric_reset(fabric_reset),
+      .fabric_reset(sbt_fe_reset_q),
       .sbt_ing_sync_per(sbt_ing_sync_per),
       .sbt_syn_hold_s6(sbt_syn_hold_s6),
       .sbt_syn_grp_s6(sbt_syn_grp_s6),
@@ -350,10 +371,10 @@ module sbt_frontend (
       .sbt_syn_grp_s7(sbt_syn_grp_s7),
       .sbt_syn_aligned_s7(sbt_syn_aligned_s7),
       .sbt_syn_pend_set_q(sbt_syn_pend_set_q),
-      .sbt_syn_me_push_s7(me_push),
-      .sbt_syn_me_entry_s7(me_entry),
-      .sbt_syn_bp_push_s7(bp_push),
-      .sbt_syn_bp_data_s7(bp_data),
+      .sbt_syn_me_push_s7(sbt_fe_me_push_s7),
+      .sbt_syn_me_entry_s7(sbt_fe_me_entry_s7),
+      .sbt_syn_bp_push_s7(sbt_fe_bp_push_s7),
+      .sbt_syn_bp_data_s7(sbt_fe_bp_data_s7),
       .sbt_syn_release_s7(sbt_syn_release_s7),
       .sbt_syn_jcount_zero(sbt_syn_jcount_zero),
       .ovf_count_gray(ovf_count_gray)
@@ -364,7 +385,7 @@ module sbt_frontend (
   sbt_ras u_ras (
       .clk_core         (clk_core),
       .rst_core_n       (rst_core_n),
-      .fabric_reset     (fabric_reset),
+      .fabric_reset     (sbt_fe_reset_q),
       .sbt_ing_ras      (sbt_ing_ras),
       .sbt_syn_clear_s3 (sbt_syn_clear_s5),
       .sbt_syn_push_s3  (sbt_syn_push_s5),
@@ -379,7 +400,7 @@ module sbt_frontend (
   sbt_bmap u_bmap (
       .clk_core             (clk_core),
       .rst_core_n           (rst_core_n),
-      .fabric_reset         (fabric_reset),
+      .fabric_reset         (sbt_fe_reset_q),
       .sbt_ing_bmap         (sbt_ing_bmap),
       .sbt_syn_bar_s4       (sbt_syn_bar_s6),
       .sbt_syn_bit_s4       (sbt_syn_bit_s6),
@@ -391,6 +412,29 @@ module sbt_frontend (
       .sbt_bmp_map_bits_s5  (sbt_bmp_map_bits_s7),
       .sbt_bmp_empty        (sbt_bmp_empty)
   );
+
+  // BOUNDARY OUTPUTS
+  // Stage 8 only registers what leaves the unit.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      me_push <= 1'b0;
+      bp_push <= {SBT_BQ_PUSH_W{1'b0}};
+      trigger <= 1'b0;
+    end else if (fabric_reset || sbt_fe_reset_q) begin
+      me_push <= 1'b0;
+      bp_push <= {SBT_BQ_PUSH_W{1'b0}};
+      trigger <= 1'b0;
+    end else begin
+      me_push <= sbt_fe_me_push_s7;
+      bp_push <= sbt_fe_bp_push_s7;
+      trigger <= sbt_fe_trigger_s4;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    me_entry <= sbt_fe_me_entry_s7;
+    bp_data  <= sbt_fe_bp_data_s7;
+  end
 
   // IDLE STATUS
   // Registered because the fabric side samples it through a synchronizer.

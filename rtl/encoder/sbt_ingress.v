@@ -4,6 +4,7 @@ module sbt_ingress (
     clk_core,
     rst_core_n,
     fabric_reset,
+    fabric_reset_port,
     rt_valid,
     rt_start,
     rt_size,
@@ -74,7 +75,8 @@ module sbt_ingress (
 
   input wire clk_core;
   input wire rst_core_n;
-  input wire fabric_reset;
+  input wire fabric_reset;  // registered, a cycle after the port
+  input wire fabric_reset_port;
   input wire [SBT_LANES-1:0] rt_valid;
   input wire [LANE_ADDR_W-1:0] rt_start;
   input wire [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
@@ -163,7 +165,8 @@ module sbt_ingress (
   wire sbt_ing_credit_group;
   wire sbt_ing_credit_stop;
   wire sbt_ing_credit_ovf;
-  wire sbt_ing_fifo_ok;
+  reg [SBT_FIFO_FREE_W-1:0] sbt_ing_fifo_free_q;
+  reg sbt_ing_fifo_ok_q;
 
   // SESSION AND DROP STATE
   reg sbt_ing_session_q;
@@ -190,12 +193,16 @@ module sbt_ingress (
   wire [SBT_BQ_PUSH_W-1:0] sbt_ing_bq_charge_s4;
 
   // CREDITS
-  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_next;
-  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_next;
+  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_base;
+  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_taken;
+  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_base;
+  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_taken;
+  wire [SBT_CREDIT_W-1:0] sbt_ing_credits_next;
+  wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_next;
 
   // SAMPLED CONFIGURATION
   reg sbt_ing_stall_en;
-  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_limit;
+  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_last;  // STALL_LIMIT minus one
   reg [SBT_OVF_SPACE_W-1:0] sbt_ing_ovf_space;
 
   // STALL STATE
@@ -205,10 +212,17 @@ module sbt_ingress (
   reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_floor;
   reg sbt_ing_stall_q;
   reg sbt_ing_stall_block_q;
-  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_run_q;
-  wire sbt_ing_stall_want;
+  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_held_q;  // cycles high before this one
+  wire sbt_ing_stall_mode;
+  wire sbt_ing_main_low;
+  wire sbt_ing_main_low_taken;
+  wire sbt_ing_bq_low;
+  wire sbt_ing_bq_low_taken;
+  reg [3:0] sbt_ing_want_by_take;  // stall wanted, by {main take, barrier take}
+  reg [3:0] sbt_ing_next_by_take;
+  reg sbt_ing_stall_want;
   wire sbt_ing_stall_expire;
-  wire sbt_ing_stall_next;
+  reg sbt_ing_stall_next;
 
   // ===========================================================================
   // STAGES 1 TO 4
@@ -382,7 +396,17 @@ module sbt_ingress (
       sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS &&
       (~sbt_ing_stall_en | (sbt_ing_credits > sbt_ing_main_floor &&
                             sbt_ing_bq_credits > sbt_ing_bq_floor));
-  assign sbt_ing_fifo_ok = fifo_free >= sbt_ing_ovf_space;
+  // The FIFO space is judged two cycles late, because the free count
+  // arrives late in the cycle from outside the unit.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_ing_fifo_free_q <= {SBT_FIFO_FREE_W{1'b0}};
+      sbt_ing_fifo_ok_q   <= 1'b0;
+    end else begin
+      sbt_ing_fifo_free_q <= fifo_free;
+      sbt_ing_fifo_ok_q   <= sbt_ing_fifo_free_q >= sbt_ing_ovf_space;
+    end
+  end
 
   // A group that meets a fabric reset is still decided, as not traced, so the
   // decision log pairs with every presented group.
@@ -395,7 +419,7 @@ module sbt_ingress (
 
   // A marker never shares a cycle with an admitted group. The overflow marker
   // therefore waits while untraced groups are admitted during a drop.
-  assign sbt_ing_mark_ovf_s4 = sbt_ing_drop_q & sbt_ing_credit_ovf & sbt_ing_fifo_ok &
+  assign sbt_ing_mark_ovf_s4 = sbt_ing_drop_q & sbt_ing_credit_ovf & sbt_ing_fifo_ok_q &
       ~sbt_ing_admit_s4 & ~fabric_reset;
   assign sbt_ing_mark_stop_s4 = sbt_ing_stop_pend_q & ~sbt_ing_drop_q & sbt_ing_credit_stop &
       ~fabric_reset;
@@ -495,16 +519,21 @@ module sbt_ingress (
   // CREDITS
   // ===========================================================================
 
+  // The takes come from the back-end unit late in the cycle, so both sums
+  // are formed without them and a take only selects between the two.
   always @(*) begin
-    sbt_ing_credits_next = sbt_ing_credits +
-        {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_evq_take} +
+    sbt_ing_credits_base = sbt_ing_credits +
         {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_syn_release_s7} -
         {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_ing_charge_s4};
-    sbt_ing_bq_credits_next = sbt_ing_bq_credits +
-        {{(SBT_BQ_CREDIT_W - 1) {1'b0}}, sbt_bq_take} -
+    sbt_ing_credits_taken = sbt_ing_credits_base + 1'b1;
+    sbt_ing_bq_credits_base = sbt_ing_bq_credits -
         {{(SBT_BQ_CREDIT_W - SBT_BQ_PUSH_W) {1'b0}}, sbt_ing_bq_charge_s4} -
         {{(SBT_BQ_CREDIT_W - 1) {1'b0}}, sbt_syn_per_charge_s5};
+    sbt_ing_bq_credits_taken = sbt_ing_bq_credits_base + 1'b1;
   end
+
+  assign sbt_ing_credits_next = sbt_evq_take ? sbt_ing_credits_taken : sbt_ing_credits_base;
+  assign sbt_ing_bq_credits_next = sbt_bq_take ? sbt_ing_bq_credits_taken : sbt_ing_bq_credits_base;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -530,7 +559,7 @@ module sbt_ingress (
       sbt_ing_ras <= {SBT_CFG_RAS_W{1'b0}};
       sbt_ing_stall_en <= 1'b0;
       sbt_ing_sync_per <= SBT_RST_SYNC_PER[SBT_SYNC_PER_W-1:0];
-      sbt_ing_stall_limit <= SBT_RST_STALL_LIMIT[SBT_STALL_LIMIT_W-1:0];
+      sbt_ing_stall_last <= SBT_RST_STALL_LIMIT[SBT_STALL_LIMIT_W-1:0] - 1'b1;
       sbt_ing_ovf_space <= SBT_RST_OVF_SPACE[SBT_OVF_SPACE_W-1:0];
     end else if (sbt_ing_en_rise_s4) begin
       case (cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH])
@@ -543,7 +572,7 @@ module sbt_ingress (
       sbt_ing_ras <= cfg_hart[SBT_HART_CFG_RAS_LSB+:SBT_HART_CFG_RAS_WIDTH];
       sbt_ing_stall_en <= cfg_hart[SBT_HART_CFG_STALL_EN_LSB];
       sbt_ing_sync_per <= cfg_sync_per;
-      sbt_ing_stall_limit <= cfg_stall_limit;
+      sbt_ing_stall_last <= cfg_stall_limit - 1'b1;
       sbt_ing_ovf_space <= cfg_ovf_space;
     end
   end
@@ -578,25 +607,60 @@ module sbt_ingress (
         {{(SBT_BQ_CREDIT_W - SBT_PIPE_LANES_W) {1'b0}}, sbt_ing_pipe_lanes};
   end
 
-  // Stall stays low during a drop, which only the overflow marker ends.
-  assign sbt_ing_stall_want = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
-      ~fabric_reset &
-      (sbt_ing_credits_next < sbt_ing_main_floor || sbt_ing_bq_credits_next < sbt_ing_bq_floor);
-  assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_run_q == sbt_ing_stall_limit);
-  assign sbt_ing_stall_next = sbt_ing_stall_want & ~sbt_ing_stall_block_q & ~sbt_ing_stall_expire;
+  // Stall stays low during a drop, which only the overflow marker ends. The
+  // decision is made for every outcome of the two takes, which then select
+  // one.
+  assign sbt_ing_stall_mode = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
+      ~fabric_reset;
+  assign sbt_ing_main_low = sbt_ing_credits_base < sbt_ing_main_floor;
+  assign sbt_ing_main_low_taken = sbt_ing_credits_taken < sbt_ing_main_floor;
+  assign sbt_ing_bq_low = sbt_ing_bq_credits_base < sbt_ing_bq_floor;
+  assign sbt_ing_bq_low_taken = sbt_ing_bq_credits_taken < sbt_ing_bq_floor;
+  // The run length counts from the registered stall, so the takes reach
+  // only the stall and block flops and not the counter.
+  assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_held_q == sbt_ing_stall_last);
+
+  always @(*) begin
+    sbt_ing_want_by_take[0] = sbt_ing_stall_mode & (sbt_ing_main_low | sbt_ing_bq_low);
+    sbt_ing_want_by_take[1] = sbt_ing_stall_mode & (sbt_ing_main_low | sbt_ing_bq_low_taken);
+    sbt_ing_want_by_take[2] = sbt_ing_stall_mode & (sbt_ing_main_low_taken | sbt_ing_bq_low);
+    sbt_ing_want_by_take[3] = sbt_ing_stall_mode & (sbt_ing_main_low_taken | sbt_ing_bq_low_taken);
+    sbt_ing_next_by_take = sbt_ing_want_by_take &
+        {4{~sbt_ing_stall_block_q & ~sbt_ing_stall_expire}};
+    case ({
+      sbt_evq_take, sbt_bq_take
+    })
+      2'b00: begin
+        sbt_ing_stall_want = sbt_ing_want_by_take[0];
+        sbt_ing_stall_next = sbt_ing_next_by_take[0];
+      end
+      2'b01: begin
+        sbt_ing_stall_want = sbt_ing_want_by_take[1];
+        sbt_ing_stall_next = sbt_ing_next_by_take[1];
+      end
+      2'b10: begin
+        sbt_ing_stall_want = sbt_ing_want_by_take[2];
+        sbt_ing_stall_next = sbt_ing_next_by_take[2];
+      end
+      default: begin
+        sbt_ing_stall_want = sbt_ing_want_by_take[3];
+        sbt_ing_stall_next = sbt_ing_next_by_take[3];
+      end
+    endcase
+  end
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_ing_stall_q <= 1'b0;
       sbt_ing_stall_block_q <= 1'b0;
-      sbt_ing_stall_run_q <= {SBT_STALL_LIMIT_W{1'b0}};
+      sbt_ing_stall_held_q <= {SBT_STALL_LIMIT_W{1'b0}};
     end else begin
-      sbt_ing_stall_q <= sbt_ing_stall_next;
+      sbt_ing_stall_q <= sbt_ing_stall_next & ~fabric_reset_port;
       sbt_ing_stall_block_q <= sbt_ing_stall_want & (sbt_ing_stall_block_q | sbt_ing_stall_expire);
-      if (!sbt_ing_stall_next) begin
-        sbt_ing_stall_run_q <= {SBT_STALL_LIMIT_W{1'b0}};
+      if (!sbt_ing_stall_q) begin
+        sbt_ing_stall_held_q <= {SBT_STALL_LIMIT_W{1'b0}};
       end else begin
-        sbt_ing_stall_run_q <= sbt_ing_stall_run_q + 1'b1;
+        sbt_ing_stall_held_q <= sbt_ing_stall_held_q + 1'b1;
       end
     end
   end
