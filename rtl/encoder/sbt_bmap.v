@@ -39,6 +39,8 @@ module sbt_bmap (
   output wire sbt_bmp_empty;
 
   reg [SBT_MAP_CNT_W-1:0] sbt_bmp_fill_q;
+  reg [SBT_MAP_CNT_W-1:0] sbt_bmp_last_q;  // BMAP minus one
+  reg sbt_bmp_close;
   reg [SBT_MAP_CNT_W-1:0] sbt_bmp_fill_s4;
   reg [SBT_LANES-1:0] sbt_bmp_pmap_valid_s4;
   reg [SBT_LANES*SBT_PMAP_CNT_W-1:0] sbt_bmp_pmap_count_s4;
@@ -57,6 +59,7 @@ module sbt_bmap (
     sbt_bmp_pmap_count_s4 = {SBT_LANES * SBT_PMAP_CNT_W{1'b0}};
     sbt_bmp_pos_s4 = {SBT_LANES * SBT_MAP_POS_W{1'b0}};
     sbt_bmp_map_valid_s4 = {SBT_LANES{1'b0}};
+    sbt_bmp_close = 1'b0;
     for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
       if (sbt_syn_bar_s4[lane]) begin
         sbt_bmp_pmap_valid_s4[lane] = sbt_bmp_fill_s4 != {SBT_MAP_CNT_W{1'b0}};
@@ -64,13 +67,12 @@ module sbt_bmap (
             sbt_bmp_fill_s4[SBT_PMAP_CNT_W-1:0];
         sbt_bmp_fill_s4 = {SBT_MAP_CNT_W{1'b0}};
       end
+      // The close compare runs beside the increment, not after it.
       if (sbt_syn_bit_s4[lane]) begin
         sbt_bmp_pos_s4[lane*SBT_MAP_POS_W+:SBT_MAP_POS_W] = sbt_bmp_fill_s4[SBT_MAP_POS_W-1:0];
-        sbt_bmp_fill_s4 = sbt_bmp_fill_s4 + 1'b1;
-        if (sbt_bmp_fill_s4 == sbt_ing_bmap) begin
-          sbt_bmp_map_valid_s4[lane] = 1'b1;
-          sbt_bmp_fill_s4 = {SBT_MAP_CNT_W{1'b0}};
-        end
+        sbt_bmp_close = sbt_bmp_fill_s4 == sbt_bmp_last_q;
+        sbt_bmp_map_valid_s4[lane] = sbt_bmp_close;
+        sbt_bmp_fill_s4 = sbt_bmp_close ? {SBT_MAP_CNT_W{1'b0}} : sbt_bmp_fill_s4 + 1'b1;
       end
     end
   end
@@ -91,6 +93,15 @@ module sbt_bmap (
       sbt_bmp_pmap_valid_s5 <= sbt_bmp_pmap_valid_s4;
       sbt_bmp_map_valid_s5 <= sbt_bmp_map_valid_s4;
       sbt_bmp_bit_s5 <= sbt_syn_bit_s4;
+    end
+  end
+
+  // BMAP is quasi-static and sampled well before the first group arrives.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_bmp_last_q <= SBT_MAP_W[SBT_MAP_CNT_W-1:0] - 1'b1;
+    end else begin
+      sbt_bmp_last_q <= sbt_ing_bmap[SBT_MAP_CNT_W-1:0] - 1'b1;
     end
   end
 

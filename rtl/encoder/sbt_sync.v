@@ -168,6 +168,8 @@ module sbt_sync (
   reg [LANE_BAR_W-1:0] sbt_syn_bar_s5;
   reg [LANE_REASON_W-1:0] sbt_syn_reason_s5;
   reg [LANE_KIND_W-1:0] sbt_syn_kind_s5;
+  reg [SBT_LANES-1:0] sbt_syn_call_s5;  // pushes the return stack
+  reg [SBT_LANES-1:0] sbt_syn_ret_s5;  // pops the return stack
   reg [SBT_LANES-1:0] sbt_syn_taken_s5;
   reg [LANE_ADDR_W-1:0] sbt_syn_start_s5;
   reg [LANE_ADDR_W-1:0] sbt_syn_target_s5;
@@ -334,7 +336,15 @@ module sbt_sync (
   end
 
   // The timestamp is taken as the group leaves admission.
-  always @(posedge clk_core) begin
+  always @(posedge clk_core) begin : p_stage5_records
+    integer lane;
+    for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
+      sbt_syn_call_s5[lane] <= sbt_syn_kind_s4[lane*SBT_KIND_W+:SBT_KIND_W] == SBT_KIND_CALL ||
+          sbt_syn_kind_s4[lane*SBT_KIND_W+:SBT_KIND_W] == SBT_KIND_ICALL ||
+          sbt_syn_kind_s4[lane*SBT_KIND_W+:SBT_KIND_W] == SBT_KIND_SWAP;
+      sbt_syn_ret_s5[lane] <= sbt_syn_kind_s4[lane*SBT_KIND_W+:SBT_KIND_W] == SBT_KIND_RETURN ||
+          sbt_syn_kind_s4[lane*SBT_KIND_W+:SBT_KIND_W] == SBT_KIND_SWAP;
+    end
     sbt_syn_kind_s5 <= sbt_syn_kind_s4;
     sbt_syn_taken_s5 <= sbt_syn_taken_s4;
     sbt_syn_start_s5 <= sbt_syn_start_c_s4;
@@ -441,11 +451,8 @@ module sbt_sync (
 
       sbt_syn_clear_s5[lane] = sbt_syn_bar_f_s5[lane*3+:3] == SBT_BAR_SYNC ||
           sbt_syn_bar_f_s5[lane*3+:3] == SBT_BAR_TRAP;
-      sbt_syn_push_s5[lane] = sbt_syn_rec_s5[lane] &&
-          (sbt_syn_kind_l_s5 == SBT_KIND_CALL || sbt_syn_kind_l_s5 == SBT_KIND_ICALL ||
-           sbt_syn_kind_l_s5 == SBT_KIND_SWAP);
-      sbt_syn_pop_s5[lane] = sbt_syn_rec_s5[lane] &&
-          (sbt_syn_kind_l_s5 == SBT_KIND_RETURN || sbt_syn_kind_l_s5 == SBT_KIND_SWAP);
+      sbt_syn_push_s5[lane] = sbt_syn_rec_s5[lane] & sbt_syn_call_s5[lane];
+      sbt_syn_pop_s5[lane] = sbt_syn_rec_s5[lane] & sbt_syn_ret_s5[lane];
       sbt_syn_branch_s5[lane] = sbt_syn_rec_s5[lane] && sbt_syn_kind_l_s5 == SBT_KIND_BRANCH;
       sbt_syn_jal_s5[lane] = sbt_syn_rec_s5[lane] &&
           (sbt_syn_kind_l_s5 == SBT_KIND_JUMP || sbt_syn_kind_l_s5 == SBT_KIND_CALL);
