@@ -268,9 +268,19 @@ module tb_sbt_frontend;
   // CYCLE
   // Outputs are read in the middle of the cycle in which the queues write
   // them. A take follows the queue's occupancy, so it never runs ahead of
-  // the entries written.
+  // the entries written. With late_takes set, a take reaches the front end
+  // a cycle after its pop, as it does through the back-end unit's register.
+  // A pop budget below zero is unlimited.
   int main_fill;
   int barrier_fill;
+  bit late_takes;
+  int main_pops_left = -1;
+  int barrier_pops_left = -1;
+  bit main_pop;
+  bit barrier_pop;
+  bit main_pop_late;
+  bit barrier_pop_late;
+  int idle_while_held;
   bit loose;
   bit stall_mode;
   int loose_entries;
@@ -296,10 +306,23 @@ module tb_sbt_frontend;
     end
     if (stall && !stall_mode) fail("stall raised without stall mode");
 
-    evq_take = drain && main_fill > 0;
-    bq_take  = drain && barrier_fill > 0;
-    main_fill += int'(me_push) - int'(evq_take);
-    barrier_fill += int'(bp_push) - int'(bq_take);
+    // The front end is idle only once every entry it wrote is taken back.
+    if (fe_idle && (main_fill != 0 || barrier_fill != 0 || evq_take || bq_take)) idle_while_held++;
+
+    main_pop = drain && main_fill > 0 && main_pops_left != 0;
+    barrier_pop = drain && barrier_fill > 0 && barrier_pops_left != 0;
+    if (main_pop && main_pops_left > 0) main_pops_left--;
+    if (barrier_pop && barrier_pops_left > 0) barrier_pops_left--;
+    evq_take = late_takes ? main_pop_late : main_pop;
+    bq_take = late_takes ? barrier_pop_late : barrier_pop;
+    main_pop_late = main_pop;
+    barrier_pop_late = barrier_pop;
+    main_fill += int'(me_push) - int'(main_pop);
+    barrier_fill += int'(bp_push) - int'(barrier_pop);
+    checks++;
+    if (main_fill > SBT_EVQ_DEPTH) fail($sformatf("main queue holds %0d entries", main_fill));
+    if (barrier_fill > SBT_BQ_DEPTH)
+      fail($sformatf("barrier queue holds %0d payloads", barrier_fill));
 
     // The timestamp is taken as the group leaves admission, four cycles on.
     time_count = time_count + 1;
@@ -875,6 +898,203 @@ module tb_sbt_frontend;
     finish_scenario("stall mode with two traps a group drops nothing below the limit");
   endtask
 
+  // DELAYED CREDIT RETURN
+  // The queues' takes arrive a cycle after the pops. The expected counts
+  // follow the admission rules of the interface specification: a group
+  // needs a main credit and a payload credit for each barrier plus one, and
+  // the overflow marker needs 2 main credits, 6 payload credits and the
+  // FIFO space. A credit comes back once its take has reached the front end.
+
+  // Every group writes one main entry and no payload, so 32 fill the queue.
+  task automatic late_takes_main_full();
+    record_t group[$];
+    logic [63:0] base;
+    int drops_before;
+    int marks_before;
+    int wait_cycles;
+    enable(Va48, 32, 0);
+    loose = 1'b1;
+    late_takes = 1'b1;
+    drain = 1'b0;
+    drops_before = drops;
+    marks_before = ovf_marks;
+    for (int index = 0; index < SBT_EVQ_DEPTH + 3; index++) begin
+      base  = 64'h60000 + 64'(index) * 64'h100;
+      group = '{block(base, 6'd4, KindIjump, 1'b0, base + 64'h80, 2'd0, 32'h66)};
+      step(group);
+    end
+    idle(8);
+    // The first group's enable SYNC shares its main entry.
+    expect_count("groups dropped at a full main queue", drops - drops_before, 3);
+    expect_count("main entries held", main_fill, SBT_EVQ_DEPTH);
+
+    // One take leaves one credit, short of the marker's two.
+    main_pops_left = 1;
+    drain = 1'b1;
+    idle(12);
+    expect_count("overflow markers with one main credit back", ovf_marks - marks_before, 0);
+
+    // The second take must bring the marker within a few cycles.
+    main_pops_left = 1;
+    wait_cycles = 0;
+    while (ovf_marks == marks_before && wait_cycles < 12) begin
+      idle(1);
+      wait_cycles++;
+    end
+    expect_count("overflow markers with two main credits back", ovf_marks - marks_before, 1);
+    checks++;
+    if (wait_cycles > 4) fail($sformatf("marker came %0d cycles after the take", wait_cycles));
+
+    main_pops_left = -1;
+    barrier_pops_left = -1;
+    idle(40);
+    disable_hart();
+    idle(20);
+    expect_count("main entries left", main_fill, 0);
+    loose = 1'b0;
+    late_takes = 1'b0;
+    finish_scenario("late takes at the full end of the main queue");
+  endtask
+
+  // Every group changes context in each of its four lanes, so it writes four
+  // payloads and needs five payload credits (four and the one held back).
+  // Of the 64 payload credits, 15 groups take 60 and the next are dropped.
+  task automatic late_takes_barrier_full();
+    record_t group[$];
+    logic [63:0] base;
+    int drops_before;
+    int marks_before;
+    int wait_cycles;
+    int held;
+    enable(Va48, 32, 0);
+    loose = 1'b1;
+    late_takes = 1'b1;
+    drain = 1'b0;
+    drops_before = drops;
+    marks_before = ovf_marks;
+    for (int index = 0; index < 20; index++) begin
+      base = 64'h70000 + 64'(index) * 64'h100;
+      group = '{
+          block(base, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h100 + 32'(4 * index)),
+          block(base + 64'h4, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h101 + 32'(4 * index)),
+          block(base + 64'h8, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h102 + 32'(4 * index)),
+          block(base + 64'hc, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h103 + 32'(4 * index))
+      };
+      step(group);
+    end
+    idle(8);
+    held = barrier_fill;
+    expect_count("payloads held", held, 4 * 15);
+    expect_count("groups dropped at a full barrier queue", drops - drops_before, 5);
+
+    // Five payload credits are short of the marker's six.
+    barrier_pops_left = 1;
+    main_pops_left = 0;
+    drain = 1'b1;
+    idle(12);
+    expect_count("overflow markers with five payload credits back", ovf_marks - marks_before, 0);
+
+    barrier_pops_left = 1;
+    wait_cycles = 0;
+    while (ovf_marks == marks_before && wait_cycles < 12) begin
+      idle(1);
+      wait_cycles++;
+    end
+    expect_count("overflow markers with six payload credits back", ovf_marks - marks_before, 1);
+    checks++;
+    if (wait_cycles > 4) fail($sformatf("marker came %0d cycles after the take", wait_cycles));
+
+    main_pops_left = -1;
+    barrier_pops_left = -1;
+    idle(40);
+    disable_hart();
+    idle(20);
+    expect_count("payloads left", barrier_fill, 0);
+    loose = 1'b0;
+    late_takes = 1'b0;
+    finish_scenario("late takes at the full end of the barrier queue");
+  endtask
+
+  // The last entries and payloads of a session are held in the queues for
+  // a while and then taken a cycle late, the payloads first. The front end
+  // must not report idle before every take has reached it.
+  task automatic late_takes_empty_end();
+    record_t group[$];
+    int idle_before;
+    idle_before = idle_while_held;
+    enable(Va48, 32, 0);
+    loose = 1'b1;
+    late_takes = 1'b1;
+    drain = 1'b0;
+    group = '{block(64'h78000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h99)};
+    step(group);
+    disable_hart();
+    idle(20);
+    checks++;
+    if (fe_idle) fail("idle with the session's entries still queued");
+
+    // Payloads first, with the main entries still held
+    main_pops_left = 0;
+    drain = 1'b1;
+    idle(20);
+    checks++;
+    if (fe_idle) fail("idle with main entries still queued");
+    main_pops_left = -1;
+    idle(30);
+    checks++;
+    if (!fe_idle) fail("not idle after the last late take");
+    expect_count("cycles idle while an entry was held", idle_while_held - idle_before, 0);
+    loose = 1'b0;
+    late_takes = 1'b0;
+    finish_scenario("late takes at the empty end of both queues");
+  endtask
+
+  // Stall mode with the FIFO held full: the queues drain one entry and one
+  // payload every few cycles, each take a cycle late, and every group holds
+  // two trap records. No group may be dropped while STALL_LIMIT holds.
+  task automatic late_takes_stall();
+    record_t group[$];
+    logic [63:0] base;
+    int drops_before;
+    cfg_stall_limit = 16'd600;
+    enable(Va48, 8, 0, 4'hf, 1'b1);
+    loose = 1'b1;
+    stall_mode = 1'b1;
+    honour_stall = 1'b1;
+    late_takes = 1'b1;
+    longest_stall = 0;
+    drops_before = drops;
+    drain = 1'b1;
+    for (int index = 0; index < 400; index++) begin
+      base = 64'h400000 + 64'(index) * 64'h100;
+      group = '{
+          block(base, 6'd8, KindBranch, 1'b0, base + 64'h40, 2'd0, 32'h77),
+          trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h78),
+          block(base + 64'h80, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h79),
+          trap(base + 64'h84, base + 64'h90, 7'h09, 2'd3, 32'h78)
+      };
+      main_pops_left = (index % 3 == 0) ? 1 : 0;
+      barrier_pops_left = (index % 3 == 0) ? 2 : 0;
+      step(group);
+    end
+    main_pops_left = -1;
+    barrier_pops_left = -1;
+    checks++;
+    if (longest_stall == 0) fail("stall never rose with the queues draining slowly");
+    checks++;
+    if (longest_stall >= 600) fail("stall reached the limit, so the case proves nothing");
+    expect_count("groups dropped while the stall held", drops - drops_before, 0);
+    idle(200);
+    disable_hart();
+    idle(20);
+    loose = 1'b0;
+    stall_mode = 1'b0;
+    honour_stall = 1'b0;
+    late_takes = 1'b0;
+    cfg_stall_limit = 16'd1024;
+    finish_scenario("stall with late takes and two traps a group drops nothing");
+  endtask
+
   initial begin
     repeat (3) @(negedge clk_core);
     rst_core_n = 1'b1;
@@ -895,6 +1115,10 @@ module tb_sbt_frontend;
     filtered_without_credit();
     context_and_trap();
     stall_two_traps();
+    late_takes_main_full();
+    late_takes_barrier_full();
+    late_takes_empty_end();
+    late_takes_stall();
 
     idle(40);
     checks++;
