@@ -21,7 +21,7 @@ module sbt_filter (
     sbt_ing_en_rise_s4,
     sbt_flt_trace_s4,
     sbt_flt_on_q,
-    sbt_flt_trigger_s4
+    sbt_flt_trigger_s3
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,7 +62,7 @@ module sbt_filter (
   input wire sbt_ing_en_rise_s4;
   output reg [SBT_LANES-1:0] sbt_flt_trace_s4;
   output reg sbt_flt_on_q;
-  output wire sbt_flt_trigger_s4;
+  output wire sbt_flt_trigger_s3;
 
   // CONFIGURATION
   reg [SBT_CFG_PRIV_W-1:0] sbt_flt_priv_mask;
@@ -394,7 +394,8 @@ module sbt_filter (
     end
   end
 
-  // Pulses only for a group that is admitted or dropped
-  assign sbt_flt_trigger_s4 = sbt_flt_trig_s4 & sbt_ing_judge_s4;
+  // The front end registers the match for the group that stage 4 judges
+  // in the next cycle.
+  assign sbt_flt_trigger_s3 = sbt_flt_trig_s3;
 
 endmodule

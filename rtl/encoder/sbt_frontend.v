@@ -92,7 +92,7 @@ module sbt_frontend (
 
   // BOUNDARY
   reg sbt_fe_reset_q;
-  wire sbt_fe_trigger_s4;
+  wire sbt_fe_trigger_s3;
   wire sbt_fe_me_push_s7;
   wire [SBT_ME_W-1:0] sbt_fe_me_entry_s7;
   wire [SBT_BQ_PUSH_W-1:0] sbt_fe_bp_push_s7;
@@ -112,6 +112,7 @@ module sbt_frontend (
   wire [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   wire [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   wire [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  wire sbt_ing_judge_s3;
   wire sbt_ing_judge_s4;
   wire sbt_ing_en_rise_s4;
   wire sbt_ing_grp_s4;
@@ -238,6 +239,7 @@ module sbt_frontend (
       .sbt_ing_trap_kind_s1 (sbt_ing_trap_kind_s1),
       .sbt_ing_start_s2     (sbt_ing_start_s2),
       .sbt_ing_fall_s2      (sbt_ing_fall_s2),
+      .sbt_ing_judge_s3     (sbt_ing_judge_s3),
       .sbt_ing_judge_s4     (sbt_ing_judge_s4),
       .sbt_ing_en_rise_s4   (sbt_ing_en_rise_s4),
       .sbt_ing_grp_s4       (sbt_ing_grp_s4),
@@ -279,7 +281,7 @@ module sbt_frontend (
       .sbt_ing_en_rise_s4(sbt_ing_en_rise_s4),
       .sbt_flt_trace_s4(sbt_flt_trace_s4),
       .sbt_flt_on_q(sbt_flt_on_q),
-      .sbt_flt_trigger_s4(sbt_fe_trigger_s4)
+      .sbt_flt_trigger_s3(sbt_fe_trigger_s3)
   );
 
   sbt_sync u_sync (
@@ -419,15 +421,22 @@ module sbt_frontend (
     if (!rst_core_n) begin
       me_push <= 1'b0;
       bp_push <= {SBT_BQ_PUSH_W{1'b0}};
-      trigger <= 1'b0;
     end else if (fabric_reset || sbt_fe_reset_q) begin
       me_push <= 1'b0;
       bp_push <= {SBT_BQ_PUSH_W{1'b0}};
-      trigger <= 1'b0;
     end else begin
       me_push <= sbt_fe_me_push_s7;
       bp_push <= sbt_fe_bp_push_s7;
-      trigger <= sbt_fe_trigger_s4;
+    end
+  end
+
+  // The trigger is registered from stage 3, so it still pulses with the
+  // stage 4 decision of its group.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      trigger <= 1'b0;
+    end else begin
+      trigger <= sbt_fe_trigger_s3 & sbt_ing_judge_s3 & ~fabric_reset;
     end
   end
 

@@ -41,6 +41,7 @@ module sbt_ingress (
     sbt_ing_trap_kind_s1,
     sbt_ing_start_s2,
     sbt_ing_fall_s2,
+    sbt_ing_judge_s3,
     sbt_ing_judge_s4,
     sbt_ing_en_rise_s4,
     sbt_ing_grp_s4,
@@ -113,6 +114,7 @@ module sbt_ingress (
   output reg [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   output reg [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   output reg [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  output wire sbt_ing_judge_s3;
   output wire sbt_ing_judge_s4;
   output wire sbt_ing_en_rise_s4;
   output wire sbt_ing_grp_s4;
@@ -170,6 +172,7 @@ module sbt_ingress (
 
   // SESSION AND DROP STATE
   reg sbt_ing_session_q;
+  wire sbt_ing_session_next;
   reg sbt_ing_stop_pend_q;
   reg sbt_ing_drop_q;
 
@@ -213,16 +216,9 @@ module sbt_ingress (
   reg sbt_ing_stall_q;
   reg sbt_ing_stall_block_q;
   reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_held_q;  // cycles high before this one
-  wire sbt_ing_stall_mode;
-  wire sbt_ing_main_low;
-  wire sbt_ing_main_low_taken;
-  wire sbt_ing_bq_low;
-  wire sbt_ing_bq_low_taken;
-  reg [3:0] sbt_ing_want_by_take;  // stall wanted, by {main take, barrier take}
-  reg [3:0] sbt_ing_next_by_take;
-  reg sbt_ing_stall_want;
+  wire sbt_ing_stall_want;
   wire sbt_ing_stall_expire;
-  reg sbt_ing_stall_next;
+  wire sbt_ing_stall_next;
 
   // ===========================================================================
   // STAGES 1 TO 4
@@ -412,6 +408,9 @@ module sbt_ingress (
   // decision log pairs with every presented group.
   assign sbt_ing_present_s4 = |sbt_ing_valid_s4;
   assign sbt_ing_judge_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset;
+  // Whether the group now in stage 3 is judged in the next cycle, apart from
+  // a fabric reset arriving in this one
+  assign sbt_ing_judge_s3 = |sbt_ing_valid_s3 & sbt_ing_session_next;
   assign sbt_ing_admit_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
       (sbt_ing_untraced_s4 | (~sbt_ing_drop_q & sbt_ing_credit_group));
   assign sbt_ing_drop_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
@@ -423,6 +422,9 @@ module sbt_ingress (
       ~sbt_ing_admit_s4 & ~fabric_reset;
   assign sbt_ing_mark_stop_s4 = sbt_ing_stop_pend_q & ~sbt_ing_drop_q & sbt_ing_credit_stop &
       ~fabric_reset;
+
+  assign sbt_ing_session_next = ~fabric_reset & sbt_ing_enable_s4 &
+      (sbt_ing_session_q | ~sbt_ing_stop_pend_q);
 
   // A new session waits for the stop marker of the old one, so the marker
   // always reaches the queue ahead of the first group of the new session.
@@ -470,7 +472,7 @@ module sbt_ingress (
       sbt_ing_stop_pend_q <= 1'b0;
       sbt_ing_drop_q <= 1'b0;
     end else begin
-      sbt_ing_session_q <= sbt_ing_enable_s4 & (sbt_ing_session_q | ~sbt_ing_stop_pend_q);
+      sbt_ing_session_q <= sbt_ing_session_next;
       sbt_ing_stop_pend_q <= (sbt_ing_stop_pend_q & ~sbt_ing_mark_stop_s4) | sbt_ing_en_fall_s4;
       sbt_ing_drop_q <= sbt_ing_drop_q ? ~sbt_ing_mark_ovf_s4 : sbt_ing_drop_s4;
     end
@@ -520,7 +522,7 @@ module sbt_ingress (
   // ===========================================================================
 
   // The takes come from the back-end unit late in the cycle, so both sums
-  // are formed without them and a take only selects between the two.
+  // are formed without them and a take only selects one.
   always @(*) begin
     sbt_ing_credits_base = sbt_ing_credits +
         {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_syn_release_s7} -
@@ -608,46 +610,15 @@ module sbt_ingress (
   end
 
   // Stall stays low during a drop, which only the overflow marker ends. The
-  // decision is made for every outcome of the two takes, which then select
-  // one.
-  assign sbt_ing_stall_mode = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
-      ~fabric_reset;
-  assign sbt_ing_main_low = sbt_ing_credits_base < sbt_ing_main_floor;
-  assign sbt_ing_main_low_taken = sbt_ing_credits_taken < sbt_ing_main_floor;
-  assign sbt_ing_bq_low = sbt_ing_bq_credits_base < sbt_ing_bq_floor;
-  assign sbt_ing_bq_low_taken = sbt_ing_bq_credits_taken < sbt_ing_bq_floor;
-  // The run length counts from the registered stall, so the takes reach
-  // only the stall and block flops and not the counter.
+  // decision leaves out the takes of this cycle, which makes it a cycle more
+  // conservative and keeps the back end's take off the stall flops.
+  assign sbt_ing_stall_want = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
+      ~fabric_reset &
+      (sbt_ing_credits_base < sbt_ing_main_floor || sbt_ing_bq_credits_base < sbt_ing_bq_floor);
+  // The run length counts from the registered stall, so the decision
+  // reaches only the stall and block flops and not the counter.
   assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_held_q == sbt_ing_stall_last);
-
-  always @(*) begin
-    sbt_ing_want_by_take[0] = sbt_ing_stall_mode & (sbt_ing_main_low | sbt_ing_bq_low);
-    sbt_ing_want_by_take[1] = sbt_ing_stall_mode & (sbt_ing_main_low | sbt_ing_bq_low_taken);
-    sbt_ing_want_by_take[2] = sbt_ing_stall_mode & (sbt_ing_main_low_taken | sbt_ing_bq_low);
-    sbt_ing_want_by_take[3] = sbt_ing_stall_mode & (sbt_ing_main_low_taken | sbt_ing_bq_low_taken);
-    sbt_ing_next_by_take = sbt_ing_want_by_take &
-        {4{~sbt_ing_stall_block_q & ~sbt_ing_stall_expire}};
-    case ({
-      sbt_evq_take, sbt_bq_take
-    })
-      2'b00: begin
-        sbt_ing_stall_want = sbt_ing_want_by_take[0];
-        sbt_ing_stall_next = sbt_ing_next_by_take[0];
-      end
-      2'b01: begin
-        sbt_ing_stall_want = sbt_ing_want_by_take[1];
-        sbt_ing_stall_next = sbt_ing_next_by_take[1];
-      end
-      2'b10: begin
-        sbt_ing_stall_want = sbt_ing_want_by_take[2];
-        sbt_ing_stall_next = sbt_ing_next_by_take[2];
-      end
-      default: begin
-        sbt_ing_stall_want = sbt_ing_want_by_take[3];
-        sbt_ing_stall_next = sbt_ing_next_by_take[3];
-      end
-    endcase
-  end
+  assign sbt_ing_stall_next = sbt_ing_stall_want & ~sbt_ing_stall_block_q & ~sbt_ing_stall_expire;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
