@@ -236,6 +236,99 @@ The former keeps its map state across the passes of one entry and writes
 at most three packets a cycle, one of them at most a barrier, in beats of
 up to 16 bytes to the packer.
 
+Front-end credits and unit boundary
+-----------------------------------
+
+The front end (``sbt_frontend``) and the back-end unit (``sbt_enc_back``)
+are laid out as separate blocks, so every port between them, and every
+port that leaves the encoder, starts or ends at a flop. We add one stage
+for this. Stage 8 registers the main entry, the payloads and their push
+strobes, and the queues are written one cycle after stage 7. The
+``trigger`` pulse is registered as well, which puts it 5 cycles after the
+retire port. The stream is unchanged, because credits are charged in
+stage 4 and the extra stage only delays the writes.
+
+======================  ========================================================
+port                    path inside the front end
+======================  ========================================================
+rt_*                    straight into the stage 1 flops
+hart_enable             gated with ``fabric_reset`` into the stage 1 enable
+time_count              straight into the stage 5 timestamp
+fabric_reset            registered once, and the registered copy clears the
+                        front end. The port itself only clears the stage 8
+                        pushes and ``stall``.
+fifo_free               registered, then compared with OVF_SPACE into a second
+                        flop, so the overflow marker sees the FIFO space two
+                        cycles late
+evq_take, bq_take       select between two precomputed credit sums, which reach
+                        only the credit flops
+cfg_*                   quasi-static, sampled when the enable rises
+me_push, me_entry,      stage 8 flops
+bp_push, bp_data
+stall, trigger,         flops
+fe_idle,
+ovf_count_gray
+======================  ========================================================
+
+Because the front end clears a cycle after the queues, a fabric reset
+that lasts one cycle would otherwise let stage 8 write an entry into the
+emptied queue. The port's own clear of the stage 8 pushes covers that
+cycle.
+
+The back-end unit returns each queue's take through a register. A pop
+therefore reaches the credit counts two cycles after it happens, and the
+credits are one cycle conservative. A late take can only make the counts
+low, never high, so admission stays safe and the credit checkers hold
+without change. We keep the stall thresholds of the interface
+specification (4 main entries plus one for each group in stages 1 to 3,
+18 payloads plus one for each record in stages 1 to 3). The threshold
+bounds what the groups after a stall decision can still charge, and
+those charges are already counted in stage 4 whatever the takes do. The
+stall decision also leaves out the takes of its own cycle and counts them
+a cycle later, so no take reaches the stall flops. Each of the two cycles
+can leave a count one entry low, so stall can rise up to two cycles
+earlier than with an immediate take. That costs effective queue depth but
+never drops a group. The stall run is counted from the registered
+``stall`` and compared with STALL_LIMIT minus one, which keeps the same
+limit.
+
+The unit test (``make unit-frontend``) presents the takes a cycle after
+the pops in four cases: the full end of the main queue (32 entries, then
+the overflow marker only once the second take is back), the full end of
+the barrier queue (15 groups of four payloads, then the marker at the
+sixth payload credit), the empty end (no idle while an entry or a take is
+outstanding) and stall mode with two trap records in every group and
+slow draining (no group dropped).
+
+Single-cycle loops stay in one cycle. Two were shortened:
+
+* The return-stack walk tracks the entries below the pointer and the room
+  up to the depth, each capped at four, and the signed change of the
+  pointer and the count. The full pointer and count are added once after
+  the fourth lane. The bank writes are registered and land a cycle later,
+  and the top two reads forward a write still in flight.
+* The map fill compares the count before the increment with BMAP minus
+  one, held in a flop, instead of comparing the incremented count with
+  BMAP.
+
+Sync control also decodes call and return classes in stage 4, so stage 5
+no longer decodes the record kind on its way into the return stack.
+
+``make synth-enc_front`` times the front end alone, flattened, with the
+SDC's boundary delays. The table gives its figures before and after these
+changes. The margin target is the 15% of the period that the architecture
+asks of every path before placement.
+
+==========================  ===========  ===========  ===========
+measurement                 before       after        target
+==========================  ===========  ===========  ===========
+setup slack, WC             -594.9 ps    +312.4 ps    250 ps
+setup slack, BC             -543.6 ps    +454.0 ps    0 ps
+hold slack, WC              +64.5 ps     +64.5 ps     0 ps
+hold slack, BC              +32.6 ps     +32.6 ps     0 ps
+instances                   37,323       39,474
+==========================  ===========  ===========  ===========
+
 Synthesis
 ---------
 
