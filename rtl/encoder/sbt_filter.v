@@ -110,7 +110,6 @@ module sbt_filter (
   reg [SBT_CMP_PAIRS-1:0] sbt_flt_inside_s3;
 
   // STATE
-  reg sbt_flt_trig_s4;
   reg sbt_flt_on_s4;
   reg [SBT_CMP_PAIRS-1:0] sbt_flt_inside_s4;
   reg [SBT_CMP_PAIRS-1:0] sbt_flt_inside_q;
@@ -379,14 +378,12 @@ module sbt_filter (
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_flt_trace_s4 <= {SBT_LANES{1'b0}};
-      sbt_flt_trig_s4 <= 1'b0;
       sbt_flt_on_s4 <= 1'b1;
       sbt_flt_inside_s4 <= {SBT_CMP_PAIRS{1'b0}};
       sbt_flt_on_q <= 1'b1;
       sbt_flt_inside_q <= {SBT_CMP_PAIRS{1'b0}};
     end else begin
       sbt_flt_trace_s4 <= sbt_flt_trace_s3;
-      sbt_flt_trig_s4 <= sbt_flt_trig_s3;
       sbt_flt_on_s4 <= sbt_flt_on_s3;
       sbt_flt_inside_s4 <= sbt_flt_inside_s3;
       sbt_flt_on_q <= sbt_flt_on_in;
