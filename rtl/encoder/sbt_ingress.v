@@ -4,6 +4,7 @@ module sbt_ingress (
     clk_core,
     rst_core_n,
     fabric_reset,
+    fabric_reset_port,
     rt_valid,
     rt_start,
     rt_size,
@@ -40,6 +41,7 @@ module sbt_ingress (
     sbt_ing_trap_kind_s1,
     sbt_ing_start_s2,
     sbt_ing_fall_s2,
+    sbt_ing_judge_s3,
     sbt_ing_judge_s4,
     sbt_ing_en_rise_s4,
     sbt_ing_grp_s4,
@@ -74,7 +76,8 @@ module sbt_ingress (
 
   input wire clk_core;
   input wire rst_core_n;
-  input wire fabric_reset;
+  input wire fabric_reset;  // registered, a cycle after the port
+  input wire fabric_reset_port;
   input wire [SBT_LANES-1:0] rt_valid;
   input wire [LANE_ADDR_W-1:0] rt_start;
   input wire [SBT_LANES*SBT_SIZE_W-1:0] rt_size;
@@ -111,6 +114,7 @@ module sbt_ingress (
   output reg [SBT_LANES-1:0] sbt_ing_trap_kind_s1;
   output reg [LANE_ADDR_W-1:0] sbt_ing_start_s2;
   output reg [LANE_ADDR_W-1:0] sbt_ing_fall_s2;
+  output wire sbt_ing_judge_s3;
   output wire sbt_ing_judge_s4;
   output wire sbt_ing_en_rise_s4;
   output wire sbt_ing_grp_s4;
@@ -163,10 +167,12 @@ module sbt_ingress (
   wire sbt_ing_credit_group;
   wire sbt_ing_credit_stop;
   wire sbt_ing_credit_ovf;
-  wire sbt_ing_fifo_ok;
+  reg [SBT_FIFO_FREE_W-1:0] sbt_ing_fifo_free_q;
+  reg sbt_ing_fifo_ok_q;
 
   // SESSION AND DROP STATE
   reg sbt_ing_session_q;
+  wire sbt_ing_session_next;
   reg sbt_ing_stop_pend_q;
   reg sbt_ing_drop_q;
 
@@ -190,12 +196,16 @@ module sbt_ingress (
   wire [SBT_BQ_PUSH_W-1:0] sbt_ing_bq_charge_s4;
 
   // CREDITS
-  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_next;
-  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_next;
+  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_base;
+  reg [SBT_CREDIT_W-1:0] sbt_ing_credits_taken;
+  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_base;
+  reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_taken;
+  wire [SBT_CREDIT_W-1:0] sbt_ing_credits_next;
+  wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_next;
 
   // SAMPLED CONFIGURATION
   reg sbt_ing_stall_en;
-  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_limit;
+  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_last;  // STALL_LIMIT minus one
   reg [SBT_OVF_SPACE_W-1:0] sbt_ing_ovf_space;
 
   // STALL STATE
@@ -205,7 +215,7 @@ module sbt_ingress (
   reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_floor;
   reg sbt_ing_stall_q;
   reg sbt_ing_stall_block_q;
-  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_run_q;
+  reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_held_q;  // cycles high before this one
   wire sbt_ing_stall_want;
   wire sbt_ing_stall_expire;
   wire sbt_ing_stall_next;
@@ -382,12 +392,25 @@ module sbt_ingress (
       sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS &&
       (~sbt_ing_stall_en | (sbt_ing_credits > sbt_ing_main_floor &&
                             sbt_ing_bq_credits > sbt_ing_bq_floor));
-  assign sbt_ing_fifo_ok = fifo_free >= sbt_ing_ovf_space;
+  // The FIFO space is judged two cycles late, because the free count
+  // arrives late in the cycle from outside the unit.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_ing_fifo_free_q <= {SBT_FIFO_FREE_W{1'b0}};
+      sbt_ing_fifo_ok_q   <= 1'b0;
+    end else begin
+      sbt_ing_fifo_free_q <= fifo_free;
+      sbt_ing_fifo_ok_q   <= sbt_ing_fifo_free_q >= sbt_ing_ovf_space;
+    end
+  end
 
   // A group that meets a fabric reset is still decided, as not traced, so the
   // decision log pairs with every presented group.
   assign sbt_ing_present_s4 = |sbt_ing_valid_s4;
   assign sbt_ing_judge_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset;
+  // Whether the group now in stage 3 is judged in the next cycle, apart from
+  // a fabric reset arriving in this one
+  assign sbt_ing_judge_s3 = |sbt_ing_valid_s3 & sbt_ing_session_next;
   assign sbt_ing_admit_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
       (sbt_ing_untraced_s4 | (~sbt_ing_drop_q & sbt_ing_credit_group));
   assign sbt_ing_drop_s4 = sbt_ing_present_s4 & sbt_ing_session_q & ~fabric_reset &
@@ -395,10 +418,13 @@ module sbt_ingress (
 
   // A marker never shares a cycle with an admitted group. The overflow marker
   // therefore waits while untraced groups are admitted during a drop.
-  assign sbt_ing_mark_ovf_s4 = sbt_ing_drop_q & sbt_ing_credit_ovf & sbt_ing_fifo_ok &
+  assign sbt_ing_mark_ovf_s4 = sbt_ing_drop_q & sbt_ing_credit_ovf & sbt_ing_fifo_ok_q &
       ~sbt_ing_admit_s4 & ~fabric_reset;
   assign sbt_ing_mark_stop_s4 = sbt_ing_stop_pend_q & ~sbt_ing_drop_q & sbt_ing_credit_stop &
       ~fabric_reset;
+
+  assign sbt_ing_session_next = ~fabric_reset & sbt_ing_enable_s4 &
+      (sbt_ing_session_q | ~sbt_ing_stop_pend_q);
 
   // A new session waits for the stop marker of the old one, so the marker
   // always reaches the queue ahead of the first group of the new session.
@@ -446,7 +472,7 @@ module sbt_ingress (
       sbt_ing_stop_pend_q <= 1'b0;
       sbt_ing_drop_q <= 1'b0;
     end else begin
-      sbt_ing_session_q <= sbt_ing_enable_s4 & (sbt_ing_session_q | ~sbt_ing_stop_pend_q);
+      sbt_ing_session_q <= sbt_ing_session_next;
       sbt_ing_stop_pend_q <= (sbt_ing_stop_pend_q & ~sbt_ing_mark_stop_s4) | sbt_ing_en_fall_s4;
       sbt_ing_drop_q <= sbt_ing_drop_q ? ~sbt_ing_mark_ovf_s4 : sbt_ing_drop_s4;
     end
@@ -495,16 +521,21 @@ module sbt_ingress (
   // CREDITS
   // ===========================================================================
 
+  // The takes come from the back-end unit late in the cycle, so both sums
+  // are formed without them and a take only selects one.
   always @(*) begin
-    sbt_ing_credits_next = sbt_ing_credits +
-        {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_evq_take} +
+    sbt_ing_credits_base = sbt_ing_credits +
         {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_syn_release_s7} -
         {{(SBT_CREDIT_W - 1) {1'b0}}, sbt_ing_charge_s4};
-    sbt_ing_bq_credits_next = sbt_ing_bq_credits +
-        {{(SBT_BQ_CREDIT_W - 1) {1'b0}}, sbt_bq_take} -
+    sbt_ing_credits_taken = sbt_ing_credits_base + 1'b1;
+    sbt_ing_bq_credits_base = sbt_ing_bq_credits -
         {{(SBT_BQ_CREDIT_W - SBT_BQ_PUSH_W) {1'b0}}, sbt_ing_bq_charge_s4} -
         {{(SBT_BQ_CREDIT_W - 1) {1'b0}}, sbt_syn_per_charge_s5};
+    sbt_ing_bq_credits_taken = sbt_ing_bq_credits_base + 1'b1;
   end
+
+  assign sbt_ing_credits_next = sbt_evq_take ? sbt_ing_credits_taken : sbt_ing_credits_base;
+  assign sbt_ing_bq_credits_next = sbt_bq_take ? sbt_ing_bq_credits_taken : sbt_ing_bq_credits_base;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -530,7 +561,7 @@ module sbt_ingress (
       sbt_ing_ras <= {SBT_CFG_RAS_W{1'b0}};
       sbt_ing_stall_en <= 1'b0;
       sbt_ing_sync_per <= SBT_RST_SYNC_PER[SBT_SYNC_PER_W-1:0];
-      sbt_ing_stall_limit <= SBT_RST_STALL_LIMIT[SBT_STALL_LIMIT_W-1:0];
+      sbt_ing_stall_last <= SBT_RST_STALL_LIMIT[SBT_STALL_LIMIT_W-1:0] - 1'b1;
       sbt_ing_ovf_space <= SBT_RST_OVF_SPACE[SBT_OVF_SPACE_W-1:0];
     end else if (sbt_ing_en_rise_s4) begin
       case (cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH])
@@ -543,7 +574,7 @@ module sbt_ingress (
       sbt_ing_ras <= cfg_hart[SBT_HART_CFG_RAS_LSB+:SBT_HART_CFG_RAS_WIDTH];
       sbt_ing_stall_en <= cfg_hart[SBT_HART_CFG_STALL_EN_LSB];
       sbt_ing_sync_per <= cfg_sync_per;
-      sbt_ing_stall_limit <= cfg_stall_limit;
+      sbt_ing_stall_last <= cfg_stall_limit - 1'b1;
       sbt_ing_ovf_space <= cfg_ovf_space;
     end
   end
@@ -578,25 +609,29 @@ module sbt_ingress (
         {{(SBT_BQ_CREDIT_W - SBT_PIPE_LANES_W) {1'b0}}, sbt_ing_pipe_lanes};
   end
 
-  // Stall stays low during a drop, which only the overflow marker ends.
+  // Stall stays low during a drop, which only the overflow marker ends. The
+  // decision leaves out the takes of this cycle, which makes it a cycle more
+  // conservative and keeps the back end's take off the stall flops.
   assign sbt_ing_stall_want = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
       ~fabric_reset &
-      (sbt_ing_credits_next < sbt_ing_main_floor || sbt_ing_bq_credits_next < sbt_ing_bq_floor);
-  assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_run_q == sbt_ing_stall_limit);
+      (sbt_ing_credits_base < sbt_ing_main_floor || sbt_ing_bq_credits_base < sbt_ing_bq_floor);
+  // The run length counts from the registered stall, so the decision
+  // reaches only the stall and block flops and not the counter.
+  assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_held_q == sbt_ing_stall_last);
   assign sbt_ing_stall_next = sbt_ing_stall_want & ~sbt_ing_stall_block_q & ~sbt_ing_stall_expire;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_ing_stall_q <= 1'b0;
       sbt_ing_stall_block_q <= 1'b0;
-      sbt_ing_stall_run_q <= {SBT_STALL_LIMIT_W{1'b0}};
+      sbt_ing_stall_held_q <= {SBT_STALL_LIMIT_W{1'b0}};
     end else begin
-      sbt_ing_stall_q <= sbt_ing_stall_next;
+      sbt_ing_stall_q <= sbt_ing_stall_next & ~fabric_reset_port;
       sbt_ing_stall_block_q <= sbt_ing_stall_want & (sbt_ing_stall_block_q | sbt_ing_stall_expire);
-      if (!sbt_ing_stall_next) begin
-        sbt_ing_stall_run_q <= {SBT_STALL_LIMIT_W{1'b0}};
+      if (!sbt_ing_stall_q) begin
+        sbt_ing_stall_held_q <= {SBT_STALL_LIMIT_W{1'b0}};
       end else begin
-        sbt_ing_stall_run_q <= sbt_ing_stall_run_q + 1'b1;
+        sbt_ing_stall_held_q <= sbt_ing_stall_held_q + 1'b1;
       end
     end
   end
