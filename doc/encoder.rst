@@ -312,6 +312,7 @@ cells, macros not counted                   39,666
 
 The worst setup path runs from ``me_push`` into the main queue's write
 pointer.
+
 Front-end credits and unit boundary
 -----------------------------------
 
