@@ -1,4 +1,5 @@
 include formal/fifo/fifo.mk
+include formal/crossing/crossing.mk
 include formal/funnel/funnel.mk
 include formal/axi/axi.mk
 include formal/eqy/eqy.mk

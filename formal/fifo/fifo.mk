@@ -1,7 +1,8 @@
 FORMAL_FIFO_DIR := $(BUILD_DIR)/formal/fifo
 FORMAL_FIFO_TASKS := prove cover
 FORMAL_FIFO_SRC := formal/fifo/sbt_fifo.sby formal/fifo/sbt_fifo_formal.sv \
-  formal/fifo/sbt_clock_enable_map.v formal/fifo/sbt_sync_cell_meta.v \
+  formal/common/sbt_clock_enable_map.v formal/common/sbt_sync_cell_meta.v \
+  formal/common/sbt_tick_ratio.sv \
   formal/fifo/fakeregfile_formal.v rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v \
   rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v rtl/include/sbt_defs.vh \
   rtl/include/sbt_fab_defs.vh

@@ -19,7 +19,7 @@ cover: smtbmc bitwuzla
 # Every flop becomes a single-clock flop whose load enable is its clock net
 # (sbt_clock_enable_map.v), after memories are mapped to flops. The harness
 # drives the clock nets as enables.
-read_slang sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
+read_slang sbt_tick_ratio.sv sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
 hierarchy -top sbt_fifo_formal
 proc
 flatten
@@ -31,8 +31,9 @@ simplemap t:$ff
 prep -top sbt_fifo_formal
 
 [files]
-sbt_clock_enable_map.v
-sbt_sync_cell_meta.v
+../common/sbt_clock_enable_map.v
+../common/sbt_sync_cell_meta.v
+../common/sbt_tick_ratio.sv
 fakeregfile_formal.v
 sbt_fifo_formal.sv
 ../../rtl/include/sbt_defs.vh

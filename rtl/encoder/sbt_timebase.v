@@ -12,24 +12,27 @@ module sbt_timebase (
   `include "sbt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam HALF_W = SBT_TIME_W / 2;
+  // A narrower count is only built for the proof.
+  parameter TIME_W = SBT_TIME_W;
+
+  localparam HALF_W = TIME_W / 2;
 
   input wire clk_core;
   input wire rst_core_n;
-  input wire [SBT_TIME_W-1:0] time_gray;
-  output wire [SBT_TIME_W-1:0] time_count;
+  input wire [TIME_W-1:0] time_gray;
+  output wire [TIME_W-1:0] time_count;
 
-  wire [SBT_TIME_W-1:0] sbt_tb_gray_s0;
-  reg [HALF_W-1:0] sbt_tb_hi_s0;
-  reg [HALF_W-1:0] sbt_tb_hi_s1;
-  reg [HALF_W-1:0] sbt_tb_gray_lo_s1;
-  reg [HALF_W-1:0] sbt_tb_lo_s1;
-  reg [HALF_W-1:0] sbt_tb_hi_s2;
-  reg [HALF_W-1:0] sbt_tb_lo_s2;
+  wire [TIME_W-1:0] sbt_tb_gray_s0;
+  reg  [HALF_W-1:0] sbt_tb_hi_s0;
+  reg  [HALF_W-1:0] sbt_tb_hi_s1;
+  reg  [HALF_W-1:0] sbt_tb_gray_lo_s1;
+  reg  [HALF_W-1:0] sbt_tb_lo_s1;
+  reg  [HALF_W-1:0] sbt_tb_hi_s2;
+  reg  [HALF_W-1:0] sbt_tb_lo_s2;
 
   // SYNCHRONIZER
   sbt_sync_cell #(
-      .WIDTH(SBT_TIME_W)
+      .WIDTH(TIME_W)
   ) u_gray_sync (
       .clk  (clk_core),
       .rst_n(rst_core_n),
@@ -40,7 +43,7 @@ module sbt_timebase (
   // UPPER HALF
   always @(*) begin : p_upper
     integer bit_index;
-    sbt_tb_hi_s0[HALF_W-1] = sbt_tb_gray_s0[SBT_TIME_W-1];
+    sbt_tb_hi_s0[HALF_W-1] = sbt_tb_gray_s0[TIME_W-1];
     for (bit_index = HALF_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
       sbt_tb_hi_s0[bit_index] = sbt_tb_hi_s0[bit_index+1] ^ sbt_tb_gray_s0[HALF_W+bit_index];
     end
