@@ -4,7 +4,9 @@ module sbt_pulse_sync #(
     parameter WIDTH = 1
 ) (
     input  wire             clk_src,
-    input  wire             rst_src_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire             rst_src_n,  // unused, see SOURCE RESET
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [WIDTH-1:0] pulse_src,
     input  wire             clk_dst,
     input  wire             rst_dst_n,
@@ -19,6 +21,7 @@ module sbt_pulse_sync #(
   localparam RING_W = SBT_FAB_RING_W;
   localparam RINGS_W = RING_W * WIDTH;
 
+  wire                           pulse_src_rst_n;
   reg  [SBT_FAB_RING_HOLD_W-1:0] pulse_src_hold;
   reg                            pulse_src_up;
   reg  [            RINGS_W-1:0] pulse_src_ring;
@@ -28,15 +31,29 @@ module sbt_pulse_sync #(
   reg  [            RINGS_W-1:0] pulse_dst_ring_s4;
   reg  [   SBT_FAB_RING_ARM-1:0] pulse_dst_arm;
 
+  // SOURCE RESET
+  // The source half is cleared by the far side's reset, released on clk_src,
+  // and not by rst_src_n. A source reset would clear a ring step that the
+  // far side has not sampled yet and lose the pulse. The far side is the
+  // only reader of the rings and is in reset whenever they are cleared, so
+  // the asynchronous clear is never sampled. A synchronizer cell that
+  // samples a constant high does the release.
+  sbt_sync_cell u_src_reset (
+      .clk  (clk_src),
+      .rst_n(rst_dst_n),
+      .d    (1'b1),
+      .q    (pulse_src_rst_n)
+  );
+
   // SOURCE UP LEVEL
-  // A source reset returns the rings to zero, which the far side would take
-  // for a step. So the up level stays low for SBT_FAB_RING_HOLD cycles after
-  // a reset, long enough for the far side to see it fall and let its copies
-  // settle at a clk_dst to clk_src ratio down to 0.4. A pulse in that window
-  // is not carried, and the encoders cannot raise one that early because
-  // their enable takes longer to come back.
-  always @(posedge clk_src or negedge rst_src_n) begin
-    if (!rst_src_n) begin
+  // A reset returns the rings to zero, which the far side would take for a
+  // step if its copies were not cleared too. So the up level stays low for
+  // SBT_FAB_RING_HOLD cycles after a reset, long enough for the far side to
+  // let its copies settle at a clk_dst to clk_src ratio down to 0.4. A pulse
+  // in that window is not carried, and the encoders cannot raise one that
+  // early because every hart is disabled by that reset.
+  always @(posedge clk_src or negedge pulse_src_rst_n) begin
+    if (!pulse_src_rst_n) begin
       pulse_src_hold <= {SBT_FAB_RING_HOLD_W{1'b0}};
       pulse_src_up   <= 1'b0;
     end else if (pulse_src_hold == SBT_FAB_RING_HOLD) begin
@@ -51,9 +68,9 @@ module sbt_pulse_sync #(
   // bit, as a toggle does, but a code comes back only after six steps, so
   // pulses in consecutive cycles are never undone before the far side samples
   // them.
-  always @(posedge clk_src or negedge rst_src_n) begin : p_ring
+  always @(posedge clk_src or negedge pulse_src_rst_n) begin : p_ring
     integer index;
-    if (!rst_src_n) begin
+    if (!pulse_src_rst_n) begin
       pulse_src_ring <= {RINGS_W{1'b0}};
     end else begin
       for (index = 0; index < WIDTH; index = index + 1) begin
