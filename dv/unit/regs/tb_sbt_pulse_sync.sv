@@ -5,6 +5,7 @@ module tb_sbt_pulse_sync;
   localparam int WIDTH = 8;
   localparam realtime CORE_PERIOD = 1.667;
   localparam int BOUND_CYCLES = 8;  // fabric cycles from a high trigger to the status bit
+  localparam int CARRY_AFTER = 20;  // core cycles after a fabric reset before triggers count
 
   // DUT SIGNALS
   logic             clk_src = 1'b0;
@@ -42,6 +43,7 @@ module tb_sbt_pulse_sync;
   int unsigned density = 0;  // percent chance of a high cycle
   int unsigned burst_left[WIDTH];
   bit quiet = 1'b1;
+  logic [WIDTH-1:0] forced = '0;  // directed high cycles
   int unsigned steps = 0;
 
   always @(posedge clk_src) begin
@@ -58,7 +60,7 @@ module tb_sbt_pulse_sync;
           if ($urandom_range(0, 15) == 0) burst_left[b] = $urandom_range(1, 13);
         end
       end
-      pulse_src[b] <= high;
+      pulse_src[b] <= high | (forced[b] & rst_src_n);
     end
   end
 
@@ -159,6 +161,41 @@ module tb_sbt_pulse_sync;
     if (out_pulses != pulses_before) fail("a core-side reset raised a pulse");
   endtask
 
+  // A trigger in the last cycles before a core-domain reset is still
+  // recorded, once and in time. The reset follows the high cycle by 0 to 3
+  // fabric cycles at a random phase.
+  task automatic trigger_then_source_reset();
+    int pulses_before;
+    int unsigned bit_index;
+    settle();
+    for (int offset = 0; offset <= 3; offset++) begin
+      bit_index = $urandom_range(0, WIDTH - 1);
+      pulses_before = out_pulses;
+      @(posedge clk_src);
+      #0.1;
+      forced[bit_index] = 1'b1;
+      @(posedge clk_src);
+      #0.1;
+      forced[bit_index] = 1'b0;
+      @(posedge clk_src);
+      #0.1;
+      repeat (offset) @(posedge clk_dst);
+      #($urandom_range(0, 1000) * 1ps);
+      rst_src_n = 1'b0;
+      repeat ($urandom_range(1, 24)) @(posedge clk_src);
+      #0.05;
+      rst_src_n = 1'b1;
+      settle();
+      if (out_pulses != pulses_before + 1) begin
+        fail($sformatf(
+             "trigger %0d fabric cycles before a core reset gave %0d pulses",
+             offset,
+             out_pulses - pulses_before
+             ));
+      end
+    end
+  endtask
+
   task automatic destination_reset(bit busy);
     int pulses_before;
     if (busy) begin
@@ -178,6 +215,7 @@ module tb_sbt_pulse_sync;
     forget();
     rst_dst_n = 1'b1;
     pulses_before = out_pulses;
+    repeat (CARRY_AFTER) @(posedge clk_src);
     settle();
     if (out_pulses != pulses_before) fail("a fabric-side reset raised a pulse");
     checking = 1'b1;
@@ -208,6 +246,7 @@ module tb_sbt_pulse_sync;
       run(200, 95);
       settle();
       source_reset();
+      trigger_then_source_reset();
       run(300, 20);
       settle();
       destination_reset(1'b0);
