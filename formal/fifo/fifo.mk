@@ -1,5 +1,5 @@
 FORMAL_FIFO_DIR := $(BUILD_DIR)/formal/fifo
-FORMAL_FIFO_TASKS := prove cover
+FORMAL_FIFO_TASKS := prove wide cover
 FORMAL_FIFO_SRC := formal/fifo/sbt_fifo.sby formal/fifo/sbt_fifo_formal.sv \
   formal/common/sbt_clock_enable_map.v formal/common/sbt_sync_cell_meta.v \
   formal/common/sbt_tick_ratio.sv \

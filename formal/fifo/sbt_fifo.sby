@@ -1,10 +1,14 @@
 [tasks]
 prove
+wide
 cover
 
 [options]
 prove: mode prove
 prove: timeout 1800
+wide: mode bmc
+wide: depth 36
+wide: timeout 1800
 cover: mode cover
 cover: depth 60
 # Traces are made by simulating each witness, which is much faster than
@@ -13,13 +17,16 @@ vcd_sim on
 
 [engines]
 prove: abc pdr
+wide: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 # Every flop becomes a single-clock flop whose load enable is its clock net
 # (sbt_clock_enable_map.v), after memories are mapped to flops. The harness
 # drives the clock nets as enables.
-read_slang sbt_tick_ratio.sv sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
+prove: read_slang sbt_tick_ratio.sv sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
+cover: read_slang sbt_tick_ratio.sv sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
+wide: read_slang -D RATIO_WIDE sbt_tick_ratio.sv sbt_sync_cell_meta.v fakeregfile_formal.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v sbt_enc_fifo.v sbt_fifo_formal.sv --top sbt_fifo_formal
 hierarchy -top sbt_fifo_formal
 proc
 flatten

@@ -40,23 +40,42 @@ module sbt_fifo_formal (
   // CLOCK ENABLES
   // The proof script turns each clock net into a load enable, so the flops
   // of a domain load on the steps where its clock is high and step_clock
-  // loads on every step. A step is an edge of either clock or both, and
-  // each clock ticks at least every second step, which allows any phase and
-  // any ratio from 0.5 to 2.
-  wire         step_clock = 1'b1;
-  reg          core_tick_q = 1'b1;
-  reg          fabric_tick_q = 1'b1;
+  // loads on every step. A step is an edge of either clock or both, at any
+  // phase. Two tick-ratio monitors bound the fabric to core ratio: at most
+  // two ticks of one clock in a period of the other gives 1/2 to 2 for the
+  // unbounded proof, and at most five in two periods gives 2/5 to 5/2, the
+  // specified range, for the bounded one.
+`ifdef RATIO_WIDE
+  localparam RATIO_WINDOW = 2;
+  localparam RATIO_LIMIT = 5;
+`else
+  localparam RATIO_WINDOW = 1;
+  localparam RATIO_LIMIT = 2;
+`endif
 
-  always @(posedge step_clock) begin
-    core_tick_q   <= core_tick;
-    fabric_tick_q <= fabric_tick;
-  end
+  wire step_clock = 1'b1;
 
   always @(*) begin
-    assume (core_tick || core_tick_q);
-    assume (fabric_tick || fabric_tick_q);
     assume (core_tick || fabric_tick);
   end
+
+  sbt_tick_ratio #(
+      .WINDOW(RATIO_WINDOW),
+      .LIMIT (RATIO_LIMIT)
+  ) u_fabric_in_core (
+      .step_clock    (step_clock),
+      .reference_tick(core_tick),
+      .other_tick    (fabric_tick)
+  );
+
+  sbt_tick_ratio #(
+      .WINDOW(RATIO_WINDOW),
+      .LIMIT (RATIO_LIMIT)
+  ) u_core_in_fabric (
+      .step_clock    (step_clock),
+      .reference_tick(fabric_tick),
+      .other_tick    (core_tick)
+  );
 
   assign clk_core   = core_tick;
   assign clk_fabric = fabric_tick;
