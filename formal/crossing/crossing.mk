@@ -3,22 +3,29 @@ FORMAL_CROSSING_COMMON := formal/common/sbt_clock_enable_map.v formal/common/sbt
   formal/common/sbt_tick_ratio.sv rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh \
   rtl/lib/sbt_reset_sync.v
 
-# Each proof has a prove and a cover task, and a target of its own.
-FORMAL_CROSSING_PROOFS := timebase
-FORMAL_CROSSING_TASKS := prove cover
+# Each proof has its own target, which runs its tasks.
+FORMAL_CROSSING_PROOFS := timebase pulse count
+FORMAL_CROSSING_TASKS_timebase := prove cover
+FORMAL_CROSSING_TASKS_pulse := prove spaced cover
+FORMAL_CROSSING_TASKS_count := resets cover
 FORMAL_CROSSING_SRC_timebase := formal/crossing/timebase.sby formal/crossing/sbt_timebase_formal.sv \
   rtl/encoder/sbt_timebase.v
+FORMAL_CROSSING_SRC_pulse := formal/crossing/pulse.sby formal/crossing/sbt_pulse_formal.sv \
+  rtl/lib/sbt_pulse_sync.v
+FORMAL_CROSSING_SRC_count := formal/crossing/count.sby formal/crossing/sbt_count_formal.sv \
+  formal/fifo/fakeregfile_formal.v rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_ram_2c.v \
+  rtl/fabric/sbt_enc_fifo.v
 
 FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_CROSSING_PROOFS))
 
 define formal_crossing_rules
-.PHONY: formal-$(1) $$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS))
+.PHONY: formal-$(1) $$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS_$(1)))
 
-formal-$(1): $$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS))
+formal-$(1): $$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS_$(1)))
 
 # sby exits non-zero unless the task ends in PASS, so a failed, undecided
 # or timed-out proof and an unreached cover all fail the target.
-$$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS)): formal-$(1)-%: \
+$$(addprefix formal-$(1)-,$$(FORMAL_CROSSING_TASKS_$(1))): formal-$(1)-%: \
   $$(FORMAL_CROSSING_SRC_$(1)) $$(FORMAL_CROSSING_COMMON)
 	@mkdir -p $$(FORMAL_CROSSING_DIR)
 	@start=$$$$(date +%s); \

@@ -29,6 +29,7 @@ module sbt_enc_fifo (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter ADDR_W = SBT_FIFO_PTR_W;
+  parameter OVF_W = SBT_FAB_OVF_COUNT_W;  // narrower only for the proof
 
   localparam PTR_W = ADDR_W + 1;
   localparam FLAGS = 1 << (ADDR_W - 1);
@@ -47,7 +48,7 @@ module sbt_enc_fifo (
   input wire [SBT_WORD_W-1:0] fifo_wr_data;
   input wire fifo_wr_entry;
   input wire enc_idle;
-  input wire [SBT_FAB_OVF_COUNT_W-1:0] ovf_count_gray;
+  input wire [OVF_W-1:0] ovf_count_gray;
 
   // FABRIC SIDE
   input wire clk_fabric;
@@ -58,61 +59,62 @@ module sbt_enc_fifo (
   input wire frame_ready;
   output wire [SBT_FRAME_W-1:0] frame_data;
   output wire frame_entry;
-  output reg [SBT_FAB_OVF_COUNT_W-1:0] ovf_count;
+  output reg [OVF_W-1:0] ovf_count;
 
-  wire                           sbt_fifo_wr_up;
-  wire                           sbt_fifo_wr_seen;
-  wire                           sbt_fifo_wr_peer_up;
-  wire                           sbt_fifo_wr_active;
-  wire                           sbt_fifo_wr_enable_sync;
-  wire                           sbt_fifo_wr_enable;
-  wire [              PTR_W-1:0] sbt_fifo_wr_rd_gray;
-  reg  [              PTR_W-1:0] sbt_fifo_wr_rd_ptr;
-  reg  [              PTR_W-1:0] sbt_fifo_wr_ptr;
-  reg  [              PTR_W-1:0] sbt_fifo_wr_gray;
-  reg  [     SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free;
-  reg  [              FLAGS-1:0] sbt_fifo_entry_flags;
-  reg  [    SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
-  reg                            sbt_fifo_wr_busy;
-  wire                           sbt_fifo_wr_accept;
-  wire [              PTR_W-1:0] sbt_fifo_wr_next;
-  wire                           sbt_fifo_wr_drained;
-  wire [              PTR_W-1:0] sbt_fifo_wr_rd_bin;
-  wire [              PTR_W-1:0] sbt_fifo_rd_wr_bin;
-  wire [              PTR_W-1:0] sbt_fifo_rd_next;
-  wire [SBT_FAB_OVF_COUNT_W-1:0] sbt_fifo_rd_ovf_bin;
-  wire [              PTR_W-1:0] sbt_fifo_wr_free_words;
-  wire [     SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
-  wire [         RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
-  wire [         RAM_ADDR_W-1:0] sbt_fifo_rd_addr;
+  wire                       sbt_fifo_wr_up;
+  wire                       sbt_fifo_wr_seen;
+  wire                       sbt_fifo_wr_peer_up;
+  wire                       sbt_fifo_wr_active;
+  wire                       sbt_fifo_wr_enable_sync;
+  wire                       sbt_fifo_wr_enable;
+  wire [          PTR_W-1:0] sbt_fifo_wr_rd_gray;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_rd_ptr;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_ptr;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_gray;
+  reg  [ SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free;
+  reg  [          FLAGS-1:0] sbt_fifo_entry_flags;
+  reg  [SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
+  reg                        sbt_fifo_wr_busy;
+  wire                       sbt_fifo_wr_accept;
+  wire [          PTR_W-1:0] sbt_fifo_wr_next;
+  wire                       sbt_fifo_wr_drained;
+  wire [          PTR_W-1:0] sbt_fifo_wr_rd_bin;
+  wire [          PTR_W-1:0] sbt_fifo_rd_wr_bin;
+  wire [          PTR_W-1:0] sbt_fifo_rd_next;
+  wire [          OVF_W-1:0] sbt_fifo_rd_ovf_bin;
+  wire [          PTR_W-1:0] sbt_fifo_wr_free_words;
+  wire [ SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
+  wire [     RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
+  wire [     RAM_ADDR_W-1:0] sbt_fifo_rd_addr;
 
-  wire                           sbt_fifo_rd_up;
-  wire                           sbt_fifo_rd_seen;
-  wire                           sbt_fifo_rd_peer_up;
-  wire                           sbt_fifo_rd_active;
-  wire                           sbt_fifo_rd_busy;
-  wire [              PTR_W-1:0] sbt_fifo_rd_wr_gray;
-  wire [SBT_FAB_OVF_COUNT_W-1:0] sbt_fifo_rd_ovf_gray;
-  reg  [              PTR_W-1:0] sbt_fifo_rd_wr_ptr;
-  reg  [              PTR_W-1:0] sbt_fifo_rd_ptr;
-  reg  [              PTR_W-1:0] sbt_fifo_rd_gray;
-  reg                            sbt_fifo_rd_en_req;
-  reg  [            STAGE_W-1:0] sbt_fifo_stage_words;
-  reg                            sbt_fifo_rd_valid_s1;
-  reg                            sbt_fifo_rd_odd_s1;
-  reg                            sbt_fifo_rd_entry_s1;
-  reg  [         SBT_WORD_W-1:0] sbt_fifo_stage_low;
-  reg                            sbt_fifo_stage_low_entry;
-  reg  [                    1:0] sbt_fifo_stage_count;
-  reg  [        SBT_FRAME_W-1:0] sbt_fifo_stage_head;
-  reg                            sbt_fifo_stage_head_entry;
-  reg  [        SBT_FRAME_W-1:0] sbt_fifo_stage_next;
-  reg                            sbt_fifo_stage_next_entry;
-  wire [         SBT_WORD_W-1:0] sbt_fifo_rd_data_s1;
-  wire                           sbt_fifo_rd_issue;
-  wire                           sbt_fifo_stage_push;
-  wire                           sbt_fifo_stage_pop;
-  wire [        SBT_FRAME_W-1:0] sbt_fifo_stage_frame;
+  wire                       sbt_fifo_rd_up;
+  wire                       sbt_fifo_rd_seen;
+  wire                       sbt_fifo_rd_peer_up;
+  wire                       sbt_fifo_rd_active;
+  wire                       sbt_fifo_rd_busy;
+  wire [          PTR_W-1:0] sbt_fifo_rd_wr_gray;
+  wire [          OVF_W-1:0] sbt_fifo_rd_ovf_gray;
+  reg  [          OVF_W-1:0] sbt_fifo_rd_ovf_gray_s3;
+  reg  [          PTR_W-1:0] sbt_fifo_rd_wr_ptr;
+  reg  [          PTR_W-1:0] sbt_fifo_rd_ptr;
+  reg  [          PTR_W-1:0] sbt_fifo_rd_gray;
+  reg                        sbt_fifo_rd_en_req;
+  reg  [        STAGE_W-1:0] sbt_fifo_stage_words;
+  reg                        sbt_fifo_rd_valid_s1;
+  reg                        sbt_fifo_rd_odd_s1;
+  reg                        sbt_fifo_rd_entry_s1;
+  reg  [     SBT_WORD_W-1:0] sbt_fifo_stage_low;
+  reg                        sbt_fifo_stage_low_entry;
+  reg  [                1:0] sbt_fifo_stage_count;
+  reg  [    SBT_FRAME_W-1:0] sbt_fifo_stage_head;
+  reg                        sbt_fifo_stage_head_entry;
+  reg  [    SBT_FRAME_W-1:0] sbt_fifo_stage_next;
+  reg                        sbt_fifo_stage_next_entry;
+  wire [     SBT_WORD_W-1:0] sbt_fifo_rd_data_s1;
+  wire                       sbt_fifo_rd_issue;
+  wire                       sbt_fifo_stage_push;
+  wire                       sbt_fifo_stage_pop;
+  wire [    SBT_FRAME_W-1:0] sbt_fifo_stage_frame;
 
   // RESET HANDSHAKE
   sbt_reset_bridge u_wr_bridge (
@@ -209,11 +211,8 @@ module sbt_enc_fifo (
       assign sbt_fifo_wr_rd_bin[bit_index] = ^sbt_fifo_wr_rd_gray[PTR_W-1:bit_index];
       assign sbt_fifo_rd_wr_bin[bit_index] = ^sbt_fifo_rd_wr_gray[PTR_W-1:bit_index];
     end
-    for (
-        bit_index = 0; bit_index < SBT_FAB_OVF_COUNT_W; bit_index = bit_index + 1
-    ) begin : g_ovf_bin
-      assign sbt_fifo_rd_ovf_bin[bit_index] =
-          ^sbt_fifo_rd_ovf_gray[SBT_FAB_OVF_COUNT_W-1:bit_index];
+    for (bit_index = 0; bit_index < OVF_W; bit_index = bit_index + 1) begin : g_ovf_bin
+      assign sbt_fifo_rd_ovf_bin[bit_index] = ^sbt_fifo_rd_ovf_gray_s3[OVF_W-1:bit_index];
     end
   endgenerate
 
@@ -400,7 +399,7 @@ module sbt_enc_fifo (
 
   // OVERFLOW COUNT
   sbt_sync_cell #(
-      .WIDTH(SBT_FAB_OVF_COUNT_W)
+      .WIDTH(OVF_W)
   ) u_ovf_sync (
       .clk  (clk_fabric),
       .rst_n(rst_fabric_n),
@@ -408,11 +407,17 @@ module sbt_enc_fifo (
       .q    (sbt_fifo_rd_ovf_gray)
   );
 
+  // A reset of the encoder clears its count, which can change several bits
+  // at once. So the count is taken only while both halves are up, from a
+  // copy one stage behind the handshake, and it holds its last value while
+  // the core side is down.
   always @(posedge clk_fabric or negedge rst_fabric_n) begin
     if (!rst_fabric_n) begin
-      ovf_count <= {SBT_FAB_OVF_COUNT_W{1'b0}};
+      sbt_fifo_rd_ovf_gray_s3 <= {OVF_W{1'b0}};
+      ovf_count <= {OVF_W{1'b0}};
     end else begin
-      ovf_count <= sbt_fifo_rd_ovf_bin;
+      sbt_fifo_rd_ovf_gray_s3 <= sbt_fifo_rd_ovf_gray;
+      if (sbt_fifo_rd_active) ovf_count <= sbt_fifo_rd_ovf_bin;
     end
   end
 

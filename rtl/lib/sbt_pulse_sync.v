@@ -46,12 +46,11 @@ module sbt_pulse_sync #(
   );
 
   // SOURCE UP LEVEL
-  // A reset returns the rings to zero, which the far side would take for a
-  // step if its copies were not cleared too. So the up level stays low for
-  // SBT_FAB_RING_HOLD cycles after a reset, long enough for the far side to
-  // let its copies settle at a clk_dst to clk_src ratio down to 0.4. A pulse
-  // in that window is not carried, and the encoders cannot raise one that
-  // early because every hart is disabled by that reset.
+  // The up level stays low for SBT_FAB_RING_HOLD cycles after a reset, so
+  // the far side's copies have settled before any step is compared, at a
+  // clk_dst to clk_src ratio down to 0.4. A pulse in that window is not
+  // carried, and the encoders cannot raise one that early because the
+  // fabric reset disables every hart.
   always @(posedge clk_src or negedge pulse_src_rst_n) begin
     if (!pulse_src_rst_n) begin
       pulse_src_hold <= {SBT_FAB_RING_HOLD_W{1'b0}};
