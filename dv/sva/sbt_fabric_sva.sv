@@ -450,6 +450,179 @@ module sbt_apb_sva (
 
 endmodule
 
+
+// TIMESTAMP CROSSING
+// The same properties as the timebase proof. The checks start six core
+// cycles after reset, once the synchronizer and converter hold samples.
+module sbt_timebase_sva #(
+    parameter TIME_W = 64
+) (
+    input logic              clk_core,
+    input logic              rst_core_n,
+    input logic [TIME_W-1:0] time_gray,
+    input logic [TIME_W-1:0] time_count
+);
+
+  localparam int LAG = 5;  // core cycles
+
+  logic [TIME_W-1:0] source;
+  int                core_cycles;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < TIME_W; bit_index++) begin
+      source[bit_index] = ^(time_gray >> bit_index);
+    end
+  end
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) core_cycles <= 0;
+    else if (core_cycles < 6) core_cycles <= core_cycles + 1;
+  end
+
+  a_time_step :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      core_cycles == 6 |-> TIME_W'(time_count - $past(
+      time_count
+  )) <= TIME_W'(1));
+
+  a_time_window :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      core_cycles == 6 |-> TIME_W'(source - time_count) <= TIME_W'(source - $past(
+      source, LAG
+  )));
+
+endmodule
+
+// TRIGGER CROSSING
+// The same properties as the pulse crossing proof. An output pulse needs a
+// pulse on its bit since the far side's last reset that no earlier output
+// pulse has used, and a pulse that the source carries is followed by an
+// output pulse within DELIVERY fabric cycles unless the far side is reset.
+module sbt_pulse_sync_sva #(
+    parameter WIDTH = 1
+) (
+    input logic             clk_src,
+    input logic             src_rst_n,
+    input logic             src_up,
+    input logic [WIDTH-1:0] pulse_src,
+    input logic             clk_dst,
+    input logic             rst_dst_n,
+    input logic [WIDTH-1:0] pulse_dst
+);
+
+  localparam int DELIVERY = 5;
+
+  int steps  [WIDTH];  // source pulses, written on clk_src only
+  int carried[WIDTH];  // those with the source half up
+  int used   [WIDTH];  // pulses accounted for on the far side
+  int waiting[WIDTH];  // fabric cycles since an undelivered carried pulse, or -1
+  int seen   [WIDTH];  // carried count at the last far-side edge
+
+  initial begin
+    for (int b = 0; b < WIDTH; b++) begin
+      steps[b]   = 0;
+      carried[b] = 0;
+      used[b]    = 0;
+      waiting[b] = -1;
+      seen[b]    = 0;
+    end
+  end
+
+  always @(posedge clk_src) begin
+    for (int b = 0; b < WIDTH; b++) begin
+      if (src_rst_n && pulse_src[b]) begin
+        steps[b] <= steps[b] + 1;
+        if (src_up) carried[b] <= carried[b] + 1;
+      end
+    end
+  end
+
+  // A reset of the far side writes off every earlier pulse.
+  always @(posedge clk_dst) begin
+    for (int b = 0; b < WIDTH; b++) begin
+      if (!rst_dst_n) begin
+        used[b]    <= steps[b];
+        waiting[b] <= -1;
+        seen[b]    <= carried[b];
+      end else begin
+        if (pulse_dst[b]) used[b] <= used[b] + 1;
+        seen[b] <= carried[b];
+        if (pulse_dst[b]) waiting[b] <= -1;
+        else if (waiting[b] >= 0) waiting[b] <= waiting[b] + 1;
+        else if (carried[b] != seen[b]) waiting[b] <= 0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < WIDTH; b++) begin : g_bit
+    a_pulse_not_extra :
+    assert property (@(posedge clk_dst) disable iff (!rst_dst_n)
+        pulse_dst[b] |-> used[b] < steps[b]);
+
+    a_pulse_in_time :
+    assert property (@(posedge clk_dst) disable iff (!rst_dst_n) waiting[b] < DELIVERY);
+  end
+
+endmodule
+
+// OVERFLOW COUNT CROSSING
+// The same properties as the count proof. Every value that OVF_COUNT takes
+// is one of the last values of the encoder's count, and between two loads
+// with both halves up it never goes down.
+module sbt_ovf_count_sva #(
+    parameter OVF_W = 32
+) (
+    input logic             clk_fabric,
+    input logic             rst_fabric_n,
+    input logic [OVF_W-1:0] ovf_count_gray,
+    input logic             rd_active,
+    input logic [OVF_W-1:0] ovf_count
+);
+
+  localparam int RECENT = 16;
+
+  logic [OVF_W-1:0] source;
+  logic [OVF_W-1:0] recent      [$];
+  logic             recent_hit;
+  logic             active_last;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < OVF_W; bit_index++) begin
+      source[bit_index] = ^(ovf_count_gray >> bit_index);
+    end
+    recent_hit = ovf_count == source;
+    foreach (recent[entry]) if (recent[entry] == ovf_count) recent_hit = 1'b1;
+  end
+
+  // A value can last less than a core cycle when a reset clears it, so
+  // every change is recorded.
+  always @(source) begin
+    if (recent.size() == 0 || recent[$] != source) begin
+      recent.push_back(source);
+      if (recent.size() > RECENT) void'(recent.pop_front());
+    end
+  end
+
+  logic [OVF_W-1:0] count_last;
+  logic             active_before;
+  wire  [OVF_W-1:0] count_step = ovf_count - count_last;
+
+  always @(posedge clk_fabric) begin
+    count_last    <= ovf_count;
+    active_last   <= rd_active;
+    active_before <= active_last;
+  end
+
+  a_ovf_recent :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      ovf_count != count_last |-> recent_hit);
+
+  a_ovf_up :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+      ovf_count != count_last && active_last && active_before |-> !count_step[OVF_W-1]);
+
+endmodule
+
 // BINDINGS
 // A unit build that holds only the funnel defines SBT_SVA_FUNNEL_ONLY.
 `ifndef SBT_SVA_FUNNEL_ONLY
@@ -494,6 +667,36 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .fifo_done    (fifo_done)
 );
 
+bind sbt_timebase sbt_timebase_sva #(
+    .TIME_W(TIME_W)
+) u_timebase_sva (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .time_gray (time_gray),
+    .time_count(time_count)
+);
+
+bind sbt_pulse_sync sbt_pulse_sync_sva #(
+    .WIDTH(WIDTH)
+) u_pulse_sync_sva (
+    .clk_src  (clk_src),
+    .src_rst_n(pulse_src_rst_n),
+    .src_up   (pulse_src_up),
+    .pulse_src(pulse_src),
+    .clk_dst  (clk_dst),
+    .rst_dst_n(rst_dst_n),
+    .pulse_dst(pulse_dst)
+);
+
+bind sbt_enc_fifo sbt_ovf_count_sva #(
+    .OVF_W(OVF_W)
+) u_ovf_count_sva (
+    .clk_fabric    (clk_fabric),
+    .rst_fabric_n  (rst_fabric_n),
+    .ovf_count_gray(ovf_count_gray),
+    .rd_active     (sbt_fifo_rd_active),
+    .ovf_count     (ovf_count)
+);
 `endif
 
 bind sbt_funnel sbt_funnel_sva #(
