@@ -386,6 +386,12 @@ bit set, and a pulse up to 8 ``clk_fabric`` cycles ahead of the clearing
 write can set the bit again after it. TRIG_STATUS is cleared by a fabric
 reset and kept through a core reset.
 
+A core reset does not touch the trigger crossing, so a pulse just before
+a core reset still sets its bit within the 8 cycles. A pulse while the
+fabric domain is in reset, or within 20 ``clk_core`` cycles after it has
+left reset, can be lost. No hart is enabled that early after a fabric
+reset, because the reset disables every hart.
+
 Overflow and stall
 ------------------
 
@@ -516,7 +522,9 @@ A core-domain reset alone clears every encoder and both halves of every
 FIFO, discarding the data in them. The registers keep their values. While
 it lasts, and until the core domain has left reset, ``stall`` is low, the
 retire ports are ignored, and every hart counts as stopped and drained,
-so FLUSH and IDLE do not wait on it. After it, the first SYNC of each hart
+so FLUSH and IDLE do not wait on it. OVF_COUNT keeps its value while the
+core side of the hart's crossing is down, and then follows the encoder's
+count again, which the reset has cleared. After it, the first SYNC of each hart
 has reason restart and begins an entry-point frame. This includes the
 first session after power-on. A partial packet that
 the reset cut is dropped by the decoder at that entry point, and the gap
@@ -542,14 +550,118 @@ for at most 32 core cycles and 4 fabric cycles after the fabric domain has
 left reset. The reset handshake of the FIFOs holds for a ``clk_fabric``
 to ``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal
 clocks). That range rests on an argument over the synchronizer and hold
-count delays. The FIFO proof is unbounded and covers ratios from 0.5 to 2 at
-any phase, with either reset asserted at any time and any synchronizer bit
-free to take a new value one cycle late. The top-level reset tests run at
+count delays. The FIFO proof covers any phase, with either reset asserted
+at any time and any synchronizer bit free to take a new value one cycle
+late. It is unbounded for ratios from 0.5 to 2 and bounded at 36 solver
+steps (each an edge of either clock) for the whole range from 0.4 to 2.5.
+The cover of a reset between two deliveries needs 57 steps, so at the
+ends of the range that case is left to the reset tests. These run at
 both ends of the range as well as at the nominal clocks, with ``clk_core``
 at 500 MHz and ``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz
 for 2.5, and each holds the restart to the 32 core cycles above. An APB
 transfer whose setup phase falls while the fabric domain is leaving reset
 waits with PREADY low and then completes normally.
+
+Clock crossings
+---------------
+
+Every signal that crosses between ``clk_core`` and ``clk_fabric``, and the
+timebase that enters ``clk_core``, is listed below. Nothing else crosses.
+The proofs (``make formal``) model each clock as ticking on the steps that
+a tick-ratio monitor allows, which admits exactly the clock ratios of the
+range and no others, at any phase, and let any synchronizer bit that
+changed just before a sampling edge take its new value one cycle late.
+The FIFO signals are per hart, and the trigger crossing has one bit per
+hart with identical logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 22 38
+
+   * - signal
+     - direction
+     - pattern
+     - covered by
+   * - FIFO write pointer (``sbt_fifo_wr_gray``)
+     - core to fabric
+     - gray bus
+     - ``make formal-fifo``
+   * - FIFO read pointer (``sbt_fifo_rd_gray``)
+     - fabric to core
+     - gray bus
+     - ``make formal-fifo``
+   * - FIFO words and entry flags
+     - core to fabric
+     - two-clock RAM and flops read behind the write pointer
+     - ``make formal-fifo``
+   * - reset handshake, core side up and seen (``sbt_fifo_wr_up``,
+       ``sbt_fifo_wr_seen``)
+     - core to fabric
+     - level synchronizer
+     - ``make formal-fifo``
+   * - reset handshake, fabric side up and seen (``sbt_fifo_rd_up``,
+       ``sbt_fifo_rd_seen``)
+     - fabric to core
+     - level synchronizer
+     - ``make formal-fifo``
+   * - hart enable request (``sbt_fifo_rd_en_req``)
+     - fabric to core
+     - level synchronizer with handshake
+     - ``make formal-fifo``, top-level enable and reset tests
+   * - encoder busy, the enable acknowledge (``sbt_fifo_wr_busy``)
+     - core to fabric
+     - level synchronizer with handshake
+     - ``make formal-fifo`` (done never ahead of data)
+   * - overflow count (``ovf_count_gray``)
+     - core to fabric
+     - gray bus, taken only while both halves of the FIFO are up
+     - ``make formal-count`` (bounded at 30 steps)
+   * - trigger (``trigger``)
+     - core to fabric
+     - pulse synchronizer (twisted ring with an up level)
+     - ``make formal-pulse``, ``make unit-regs``
+   * - fabric reset into the trigger crossing's source half
+     - fabric to core
+     - reset synchronizer (asynchronous clear, release on ``clk_core``)
+     - ``make formal-pulse``
+   * - hart configuration, comparators, SYNC_PER, STALL_LIMIT, OVF_SPACE
+       (``cfg_*``)
+     - fabric to core
+     - quasi-static configuration, refused while the hart is enabled
+     - ``make unit-regs`` (refusal), top-level configuration tests
+   * - timebase (``time_gray``)
+     - SoC timebase to core
+     - gray bus
+     - ``make formal-timebase``
+
+The proofs give these results. The testbench binds the same properties
+as assertions, except the one-for-one count of spaced trigger pulses and
+the lag bound of OVF_COUNT.
+
+* The FIFO delivers every hart's words in order, none lost or repeated,
+  and a reset of either side loses only data that the specification lets
+  it lose (see Resets).
+* The converted timebase moves up by at most one count a core cycle and is
+  always a value that ``time_gray`` held at one of the last 5 ``clk_core``
+  edges. The timebase proof runs at a width of 8 bits. Its logic is the
+  same at every width (each bit of the synchronizer is sampled alone, and
+  the conversion is a chain of exclusive ORs split in two halves), and the
+  small width makes the count wrap, across both halves, within the proof.
+* An output pulse of the trigger crossing always has its own earlier
+  trigger pulse since the last fabric reset, so neither reset raises one
+  and none is repeated. Every trigger pulse more than 20 core cycles after
+  a fabric reset gives an output pulse within 5 ``clk_fabric`` cycles,
+  across any number of core resets. Pulses closer than 6 core cycles can
+  share one output pulse, which sets the same TRIG_STATUS bit, and pulses
+  at least 6 core cycles apart give one output pulse each.
+* Every value that OVF_COUNT takes is one that the encoder's count held
+  within the last 5 ``clk_fabric`` cycles, never a mix of two, and between
+  two loads with both halves up it never goes down. Once both halves have
+  been up for 5 fabric cycles it lags the count by at most 5 fabric cycles.
+  This proof is bounded at 30 steps, with either reset at any time but
+  resets of the encoder's count at least 5 fabric cycles apart, and runs at
+  a width of 6 bits for the same reason as the timebase proof. An
+  unbounded run did not finish within 10 minutes.
 
 Requests that meet
 ------------------
