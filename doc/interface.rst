@@ -651,9 +651,9 @@ the lag bound of OVF_COUNT.
   trigger pulse since the last fabric reset, so neither reset raises one
   and none is repeated. Every trigger pulse more than 20 core cycles after
   a fabric reset gives an output pulse within 5 ``clk_fabric`` cycles,
-  across any number of core resets. Pulses closer than 6 core cycles can
+  across any number of core resets. Pulses closer than 5 core cycles can
   share one output pulse, which sets the same TRIG_STATUS bit, and pulses
-  at least 6 core cycles apart give one output pulse each.
+  at least 5 core cycles apart give one output pulse each (4 is refuted).
 * Every value that OVF_COUNT takes is one that the encoder's count held
   within the last 5 ``clk_fabric`` cycles, never a mix of two, and between
   two loads with both halves up it never goes down. Once both halves have

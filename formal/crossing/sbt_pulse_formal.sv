@@ -12,7 +12,7 @@ module sbt_pulse_formal (
   localparam [2:0] OWED_CAP = 3'd7;
 
 `ifdef SPACED
-  localparam [3:0] SPACING = 4'd6;  // core cycles from one pulse to the next
+  localparam [3:0] SPACING = 4'd5;  // core cycles from one pulse to the next
 `endif
 
   wire step_clock = 1'b1;
