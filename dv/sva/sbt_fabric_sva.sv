@@ -65,9 +65,13 @@ module sbt_enc_fifo_sva #(
   end
 
   // WRITE SIDE
-  // The encoder writes only into space that fifo_free reported.
+  // The encoder writes only into space that fifo_free reported. Its write
+  // leaves a flop, so a word released just before a fabric reset arrives
+  // in the reset's first cycle, when the FIFO refuses it with everything
+  // else that the reset clears.
   a_no_overflow :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) fifo_wr_valid |-> fifo_free != 0);
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      fifo_wr_valid && !fabric_reset |-> fifo_free != 0);
 
   a_wr_within_depth :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
