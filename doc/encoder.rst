@@ -46,7 +46,9 @@ stage  unit                        work
 6      ``sbt_sync_count``,         jump counter, map fill, payload packing,
        ``sbt_bmap``                target slots
 7      ``sbt_sync_count``          packet counter, main entry and payloads
-                                   written, unused main credit returned
+                                   formed, unused main credit returned
+8      ``sbt_frontend``            main entry and payloads registered and
+                                   written to the queues
 =====  ==========================  =========================================
 
 The back end (``sbt_backend``) can stall. It holds the jump-target cache,
@@ -185,7 +187,9 @@ pop            in    1      remove the head, ignored when empty
 head_valid     out   1      head present
 head_entry     out   206    head entry (main queue)
 head_payload   out   189    head payload (barrier queue)
-take           out   1      a head was removed this cycle, a credit returns
+take           out   1      a head was removed in the cycle before, a credit
+                            returns (registered)
+empty          out   1      no entry held, pushes in flight included
 =============  ====  =====  =================================================
 
 The front end counts credits for both queues. A group is admitted only
@@ -206,8 +210,9 @@ lane with a target sets the reference to it. The compressor takes two
 stages, and the cache compares one stage ahead of its insert loop and
 corrects with the previous pass's inserts.
 
-The former takes one pass at a time with ``pass_load``. Its inputs are
-registered at the end of the back end's fourth stage.
+The former takes one pass at a time with ``pass_load``. Its inputs come
+from the back end's fourth stage or from the skid slot in front of the
+former (Back-end flow control below).
 
 ===============  ====  =====  ===============================================
 port             dir   width  description

@@ -412,8 +412,8 @@ admitted without credit and is never dropped, so an overflow never starts
 while the trace is off. Any other group that is not admitted is dropped
 whole, and every later group with a demand is dropped too, until a cycle
 in which the main queue has at least 2 free credits, the barrier queue at
-least 6, the FIFO at least OVF_SPACE free words, and no group is
-admitted. With STALL_EN set, both queues must also be above their stall
+least 6, the FIFO at least OVF_SPACE free words as ``fifo_free`` read two
+cycles earlier, and no group is admitted. With STALL_EN set, both queues must also be above their stall
 thresholds (below). In that cycle the encoder injects an overflow marker
 and drops the group decided in it. The encoder then sends its partial
 map, its jump count and an OVF, and the next traced record starts with a
@@ -424,7 +424,10 @@ overflow. OVF_COUNT counts the OVF packets. A disable or flush that
 arrives during a drop is taken after the overflow marker.
 
 With STALL_EN set, ``stall`` rises when the credits left after a cycle's
-charges and returns fall below a threshold for either queue:
+charges fall below a threshold for either queue. The decision counts the
+credits returned up to the cycle before, and a take reaches the credit
+counts a cycle after the head was taken, so the counts can read up to two
+entries low and ``stall`` can rise early but never late.
 
 =============  ==================================================
 queue          threshold in free entries
