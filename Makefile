@@ -259,17 +259,20 @@ $(CELL_DIR)/%.txt: $(CELL_LIST) $(MACRO_BLACKBOXES) FORCE
 FORCE:
 
 # SYNTHESIS AND LAYOUT
-FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(JOBS)
+FLOW_MAKE_WITH = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(JOBS)
+FLOW_MAKE = $(call FLOW_MAKE_WITH,syn/config.mk)
 
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set (OpenROAD-flow-scripts flow folder)" >&2; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: no Makefile in FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
 
+# A check takes the unit name, the stage and, for a unit with a config of
+# its own, the flow command that selects it.
 SYN_DIR := $(BUILD_DIR)/syn
 SYN_LOGS := $(SYN_DIR)/logs/asap7/sbt
 FLOW_CHECK = rm -f $(SYN_DIR)/$(1)_$(2).txt; \
-  $(FLOW_MAKE) SBT_UNIT=$(1) SBT_STAGE=$(2) SBT_REPORT=$(abspath $(SYN_DIR)/$(1)_$(2).txt) \
+  $(or $(3),$(FLOW_MAKE) SBT_UNIT=$(1)) SBT_STAGE=$(2) SBT_REPORT=$(abspath $(SYN_DIR)/$(1)_$(2).txt) \
   run RUN_SCRIPT=$(abspath syn/check.tcl) > $(SYN_DIR)/$(1)_$(2).log 2>&1; \
   status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || { tail -20 $(SYN_DIR)/$(1)_$(2).log; status=1; }; \
   exit $$status
@@ -304,18 +307,55 @@ synth-%: flow-home
 	@$(call FLOW_TIMES,$*/1_*.log)
 	@$(call FLOW_CHECK,$*,synth)
 
-# The encoder is laid out as its two layout units, each timed alone with
-# the SDC's boundary delays, and the fabric side at two harts beside them.
+# The encoder's two layout units and the fabric side can each be laid out
+# alone, with the SDC's boundary delays.
 PNR_UNITS := enc_front enc_back fabric
 
 # Both encoder layout units alone, with their boundary delays.
 synth-units: synth-enc_front synth-enc_back
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-
 pnr-%: flow-home
 	$(FLOW_MAKE) SBT_UNIT=$*
 	$(call FLOW_CHECK,$*,final)
+
+# TWO-HART BUILD
+# make pnr lays out sbt_top at two harts with each hart's front end and
+# back end as hardened blocks. The parent's synthesis reads the blocks'
+# timing models, so the flow's block rule first lays out each block from
+# its own config and makes its abstract. The parent's config sits beside
+# the block configs because that is where the rule looks for them.
+TOP2_CONFIG := syn/blocks/config.mk
+TOP2_BLOCKS := sbt_frontend sbt_enc_back
+TOP2_MAKE = $(call FLOW_MAKE_WITH,$(TOP2_CONFIG)) SBT_UNIT=top2
+BLOCK_MAKE = $(call FLOW_MAKE_WITH,syn/blocks/$(1)/config.mk)
+
+pnr: pnr-top2
+
+pnr-top2: flow-home
+	$(TOP2_MAKE)
+	@status=0; \
+	for block in $(TOP2_BLOCKS); do \
+	  ($(call FLOW_CHECK,top2_$${block},final,$(call BLOCK_MAKE,$$block))) || status=1; \
+	done; \
+	($(call FLOW_CHECK,top2,final,$(TOP2_MAKE))) || status=1; \
+	exit $$status
+
+# A quicker check that the two-hart build links, without the blocks'
+# layout. Each block stops at floorplan, where its pins are placed and its
+# abstract is made, and the parent then runs to floorplan.
+# These abstracts get a variant of their own, because the block rule would
+# take any LEF it finds in the real variant as final.
+LINK_VARIANT := FLOW_VARIANT=top2_link
+
+pnr-link: flow-home
+	@for block in $(TOP2_BLOCKS); do \
+	  $(call BLOCK_MAKE,$$block) $(LINK_VARIANT) floorplan && \
+	  $(call BLOCK_MAKE,$$block) $(LINK_VARIANT) run RUN_SCRIPT=$(abspath syn/blocks/place_pins.tcl) \
+	    RUN_LOG_NAME_STEM=2_5_place_pins && \
+	  $(call BLOCK_MAKE,$$block) $(LINK_VARIANT) ABSTRACT_SOURCE=2_floorplan_pins do-generate_abstract \
+	  || exit 1; \
+	done
+	$(TOP2_MAKE) $(LINK_VARIANT) floorplan
 
 # SIGN-OFF REPORTS
 # pnr-report prints the slack, size, DRC and run time table of the layout

@@ -8,7 +8,10 @@ SBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # encoder_flat and shell netlists into the full-size design for make synth.
 # enc_front and enc_back are the encoder's two layout units, each timed
 # with the boundary delays of the SDC. fabric is the fabric side of the
-# two-hart build.
+# two-hart build. top2 is the two-hart build itself, with both encoder
+# units of each hart as hardened blocks. It and its blocks are built from
+# the configs under blocks/, which the flow's block rule expects beside
+# the parent's config.
 export SBT_UNIT ?= top
 SBT_FABRIC_TOP ?= sbt_fabric
 SBT_ENCODER_UNITS = sbt_frontend sbt_ingress sbt_filter sbt_sync sbt_sync_count sbt_ras sbt_bmap \
@@ -47,8 +50,18 @@ else ifeq ($(SBT_UNIT),fabric)
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
   export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
   export CORE_UTILIZATION = 30
+else ifeq ($(SBT_UNIT),top2)
+  export DESIGN_NAME = sbt_top
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
+  export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
+  export CORE_UTILIZATION = 30
+  BLOCKS = sbt_frontend sbt_enc_back
+  export SYNTH_BLACKBOXES = $(BLOCKS)
+  export PDN_TCL = $(SBT_ROOT)/syn/blocks/top_pdn.tcl
+  $(foreach block,$(BLOCKS),$(if $(wildcard $(dir $(DESIGN_CONFIG))$(block)/config.mk),,\
+    $(error top2 needs $(dir $(DESIGN_CONFIG))$(block)/config.mk, so build it from blocks/config.mk)))
 else
-  $(error SBT_UNIT must be enc_front, enc_back, encoder, encoder_flat, shell, top or fabric)
+  $(error SBT_UNIT must be enc_front, enc_back, encoder, encoder_flat, shell, top, fabric or top2)
 endif
 
 export PLATFORM = asap7
@@ -72,19 +85,35 @@ export ADDER_MAP_FILE :=
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
   $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+SBT_MACRO_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export ADDITIONAL_LIBS = $(SBT_MACRO_LIBS) $(SBT_BLOCK_LIBS_WC)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(SBT_MACRO_LIBS) $(SBT_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(SBT_MACRO_LIBS) $(SBT_BLOCK_LIBS_BC)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# HARDENED BLOCKS
+# The flow would add each block's typical model to every corner's list.
+# That list is emptied instead, so each corner reads the block's own model
+# for that corner, and synthesis reads the slow one as it does the cells.
+# The flow's block rule makes a block's LEF, and both models come with it.
+ifneq ($(BLOCKS),)
+  SBT_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)/$(1)
+  SBT_BLOCK_LIBS_WC = $(foreach block,$(BLOCKS),$(call SBT_BLOCK_RESULTS,$(block))_WC.lib)
+  SBT_BLOCK_LIBS_BC = $(foreach block,$(BLOCKS),$(call SBT_BLOCK_RESULTS,$(block))_BC.lib)
+  override BLOCK_TYP_LIBS :=
+  $(foreach block,$(BLOCKS),$(eval \
+    $(call SBT_BLOCK_RESULTS,$(block))_WC.lib $(call SBT_BLOCK_RESULTS,$(block))_BC.lib: \
+    $(call SBT_BLOCK_RESULTS,$(block)).lef ;))
+endif

@@ -1,0 +1,2 @@
+override SBT_UNIT := top2
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
