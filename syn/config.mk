@@ -88,7 +88,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
 SBT_MACRO_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
-export ADDITIONAL_LIBS = $(SBT_MACRO_LIBS) $(SBT_BLOCK_LIBS_WC)
+export ADDITIONAL_LIBS = $(SBT_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -106,14 +106,14 @@ export PLACE_DENSITY = 0.60
 # HARDENED BLOCKS
 # The flow would add each block's typical model to every corner's list.
 # That list is emptied instead, so each corner reads the block's own model
-# for that corner, and synthesis reads the slow one as it does the cells.
-# The flow's block rule makes a block's LEF, and both models come with it.
+# for that corner. Synthesis reads no block model, because slang would
+# hand the include files' localparams to a Liberty cell as parameters,
+# which the hierarchy check refuses, so the blocks are blackboxed from
+# their RTL instead. The flow's block rule makes each block's LEF and
+# both models before the parent's netlist is first loaded.
 ifneq ($(BLOCKS),)
   SBT_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)/$(1)
   SBT_BLOCK_LIBS_WC = $(foreach block,$(BLOCKS),$(call SBT_BLOCK_RESULTS,$(block))_WC.lib)
   SBT_BLOCK_LIBS_BC = $(foreach block,$(BLOCKS),$(call SBT_BLOCK_RESULTS,$(block))_BC.lib)
   override BLOCK_TYP_LIBS :=
-  $(foreach block,$(BLOCKS),$(eval \
-    $(call SBT_BLOCK_RESULTS,$(block))_WC.lib $(call SBT_BLOCK_RESULTS,$(block))_BC.lib: \
-    $(call SBT_BLOCK_RESULTS,$(block)).lef ;))
 endif
