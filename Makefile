@@ -59,7 +59,8 @@ help:
 	@echo "make coverage    line, branch and cover point coverage over the CI list"
 	@echo "make synth       full-size synthesis and timing (needs FLOW_HOME)"
 	@echo "make synth-units synthesis and timing of the two encoder layout units (needs FLOW_HOME)"
-	@echo "make pnr         layout of the encoder front end, back end and fabric side (needs FLOW_HOME)"
+	@echo "make pnr         layout of the two-hart build with both encoder units hardened (needs FLOW_HOME)"
+	@echo "make pnr-UNIT    layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
 	@echo "make cells       generic Yosys cell count of each encoder unit"
 	@echo "make format      Verible formatting of rtl/ and dv/ in place"
 

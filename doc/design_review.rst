@@ -165,3 +165,45 @@ same way before the RTL was changed.
      - medium
      - A group with no traced record and no barrier takes no credit and is never dropped, and every sync point lands on the first traced block at or after it.
      - enc_filter_syscall
+
+Review of the timing closure and layout plan
+--------------------------------------------
+
+After the encoder met its cell budgets, the plan for timing closure and
+layout was reviewed against the requirements, the flow files and the
+stock flow, in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R18
+     - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
+     - high
+     - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
+     - BLOCKS_COVER
+   * - R19
+     - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
+     - high
+     - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
+     - make synth-units (front end +312.4 ps, back end +292.8 ps of setup slack at the slow corner), make synth-fabric, unit-backend, unit-queues, unit-frontend
+   * - R20
+     - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
+     - high
+     - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
+     - make synth-fabric and make pnr-fabric (gray bus table of the sign-off report)
+   * - R21
+     - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
+     - medium
+     - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
+     - make gls (gls-encoder, gls-fabric)
+   * - R22
+     - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
+     - medium
+     - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded at 0.5 to 2 and bounded over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
+     - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets)

@@ -287,9 +287,18 @@ puts $report "gray bus maximum delays"
 foreach {label cell_pattern port_pattern required} $crossings {
   set targets {}
   if {$cell_pattern ne ""} {
-    set cells [get_cells -hierarchical -quiet $cell_pattern]
-    if {[llength $cells]} {
-      set targets [list -to $cells]
+    # Data pins only, because the reset pins of the same flops carry
+    # recovery checks, which are not crossings.
+    set pins {}
+    foreach cell [get_cells -hierarchical -quiet $cell_pattern] {
+      foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+        if {[get_property $pin name] eq "D"} {
+          lappend pins $pin
+        }
+      }
+    }
+    if {[llength $pins]} {
+      set targets [list -to $pins]
     }
   }
   if {![llength $targets] && $port_pattern ne ""} {
