@@ -478,9 +478,23 @@ module sbt_timebase_sva #(
     end
   end
 
-  always_ff @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) core_cycles <= 0;
-    else if (core_cycles < 6) core_cycles <= core_cycles + 1;
+  realtime last_edge = 0.0;
+  realtime period = 0.0;
+
+  // A stopped core clock lets the timebase run on, so both checks start
+  // again after a gap of more than two core periods.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      core_cycles <= 0;
+    end else if (period > 0.0 && $realtime - last_edge > 2.0 * period) begin
+      core_cycles <= 0;
+    end else if (core_cycles < 6) begin
+      core_cycles <= core_cycles + 1;
+    end
+    if (last_edge > 0.0 && (period == 0.0 || $realtime - last_edge < period)) begin
+      period = $realtime - last_edge;
+    end
+    last_edge = $realtime;
   end
 
   a_time_step :
