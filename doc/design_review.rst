@@ -186,7 +186,7 @@ stock flow, in the same way.
      - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
-     - BLOCKS_COVER
+     - make pnr-link (through the parent's floorplan, both corners read). make pnr has not been run to the end
    * - R19
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
@@ -196,7 +196,7 @@ stock flow, in the same way.
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
-     - make synth-fabric and make pnr-fabric (gray bus table of the sign-off report)
+     - make synth-fabric (gray bus table of the sign-off text). No routed unit yet
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
