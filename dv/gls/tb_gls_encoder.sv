@@ -188,9 +188,10 @@ module tb_gls_encoder;
     fabric_reset = 1'b0;
     wait (cycle == KNOWN_CYCLE + 1);
     @(negedge clk_core);
-    if ((^{stall, trigger, fifo_wr_valid, fifo_wr_data, fifo_wr_entry, enc_idle, ovf_count_gray})
-        === 1'bx)
-      fail("output port unknown after the reset");
+    // The write word and its entry flag leave flops without reset, so they
+    // are checked only while fifo_wr_valid qualifies them.
+    if ((^{stall, trigger, fifo_wr_valid, enc_idle, ovf_count_gray}) === 1'bx)
+      fail("control output unknown after the reset");
     wait (cycle == ENABLE_CYCLE);
     @(negedge clk_core);
     hart_enable = 1'b1;

@@ -23,6 +23,15 @@ module sbt_ram_2c (
   input wire [ADDR_W-1:0] rd_addr;
   output wire [DATA_W-1:0] rd_data;
 
+  wire [ADDR_W-1:0] sbt_ram_wr_addr;
+  wire [DATA_W-1:0] sbt_ram_wr_data;
+
+  // WRITE GATING
+  // As in the single-clock wrapper, the gate between the writer's flops and
+  // the macro pins covers the macro's 50 ps hold at the fast corner.
+  assign sbt_ram_wr_addr = wr_addr & {ADDR_W{wr_enable}};
+  assign sbt_ram_wr_data = wr_data & {DATA_W{wr_enable}};
+
   fakeregfile_128x64 u_macro (
       .rclk     (rd_clk),
       .ren_in   (rd_enable),
@@ -30,8 +39,8 @@ module sbt_ram_2c (
       .rdata_out(rd_data),
       .wclk     (wr_clk),
       .wen_in   (wr_enable),
-      .waddr_in (wr_addr),
-      .wdata_in (wr_data),
+      .waddr_in (sbt_ram_wr_addr),
+      .wdata_in (sbt_ram_wr_data),
       .wmask_in ({DATA_W{1'b1}})
   );
 
