@@ -182,7 +182,7 @@ formal: $(FORMAL_ALL)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder
+MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder backend
 MUTANT_JOBS ?= 6
 
 mutants:

@@ -12,13 +12,14 @@ UNIT_FRONTEND_SRC := dv/unit/frontend/tb_sbt_frontend.sv dv/sva/sbt_frontend_sva
 # The front-end checkers are bound, so their assertions run with the test.
 $(UNIT_FRONTEND_DIR)/tb_sbt_frontend: $(UNIT_FRONTEND_SRC) $(wildcard rtl/include/*.vh)
 	mkdir -p $(UNIT_FRONTEND_DIR)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include --top-module tb_sbt_frontend \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include --x-assign unique --x-initial unique \
+	  --top-module tb_sbt_frontend \
 	  -Mdir $(UNIT_FRONTEND_DIR) -o tb_sbt_frontend $(UNIT_FRONTEND_SRC) > $(UNIT_FRONTEND_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_FRONTEND_DIR)/build.log; exit 1; }
 
 # The test passes only on a clean exit with its closing line, so a crash or hang fails.
 unit-frontend: $(UNIT_FRONTEND_DIR)/tb_sbt_frontend
-	@timeout 120 $(UNIT_FRONTEND_DIR)/tb_sbt_frontend > $(UNIT_FRONTEND_DIR)/run.log 2>&1; \
+	@timeout 120 $(UNIT_FRONTEND_DIR)/tb_sbt_frontend +verilator+rand+reset+2 > $(UNIT_FRONTEND_DIR)/run.log 2>&1; \
 	status=$$?; grep -h -E '^frontend' $(UNIT_FRONTEND_DIR)/run.log; \
 	if [ $$status -ne 0 ] || ! grep -q '^frontend: [1-9][0-9]* passed, 0 failed$$' \
 	  $(UNIT_FRONTEND_DIR)/run.log; then \
