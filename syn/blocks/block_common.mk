@@ -1,0 +1,21 @@
+SBT_BLOCK_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(SBT_BLOCK_DIR)../config.mk
+
+# NAMES THE PARENT LOOKS FOR
+export DESIGN_NICKNAME = sbt_$(DESIGN_NAME)
+export FLOW_VARIANT = top2
+
+# LAYOUT
+# M6 and M7 stay free for the parent's power stripes and wires over the
+# block, so the block routes up to M5 and has its supply pins there.
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(SBT_BLOCK_DIR)block_pdn.tcl
+
+# ABSTRACT
+# The flow's block rule names a typical model beside the LEF and reruns
+# until it exists, so the abstract step adds a typical scene and the flow
+# writes one. The parent reads only the slow and fast models.
+ifneq ($(filter do-generate_abstract,$(MAKECMDGOALS)),)
+  export CORNERS = WC BC typ
+  export TYP_LIB_FILES = $(TC_NLDM_LIB_FILES) $(SBT_MACRO_LIBS)
+endif
