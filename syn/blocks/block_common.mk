@@ -11,6 +11,14 @@ export FLOW_VARIANT = top2
 export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(SBT_BLOCK_DIR)block_pdn.tcl
 
+# FLOORPLAN
+# At 45% utilization and a placement density of 0.60 the back end failed
+# global routing on M2 and M3 near its edges, where a thousand boundary
+# pins meet the hold buffers of their input flops, so the blocks get a
+# larger die and a lower density.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+
 # ABSTRACT
 # The flow's block rule names a typical model beside the LEF and reruns
 # until it exists, so the abstract step adds a typical scene and the flow
