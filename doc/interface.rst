@@ -128,11 +128,12 @@ Timebase
 
 ``time_gray`` is a 64-bit gray-coded count that changes by at most one
 code per timebase tick, and a tick is at least two ``clk_core`` cycles
-long. One synchronizer brings it into ``clk_core`` and converts it to
-binary. The timestamp of a SYNC or TRAP is the converted count when its
-group passed the ingress. It lies within 8 ``clk_core`` cycles of the
-gray count at the ``rt_*`` ports when the group was presented, and the
-timestamps of one hart never decrease.
+long. The limit counts rising edges of ``clk_core``, so ``time_gray`` must
+hold its code while ``clk_core`` is stopped. One synchronizer brings it
+into ``clk_core`` and converts it to binary. The timestamp of a SYNC or
+TRAP is the converted count when its group passed the ingress. It lies
+within 8 ``clk_core`` cycles of the gray count at the ``rt_*`` ports when
+the group was presented, and the timestamps of one hart never decrease.
 
 Registers
 ---------

@@ -155,7 +155,7 @@ TB_RETIRE = $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(sort $(TB_PROGS))))
 # VERILATOR BUILDS
 TB_COMMON := dv/tb/common/sbt_tb_retire_if.sv dv/tb/common/sbt_tb_apb_if.sv dv/tb/common/sbt_tb_pkg.sv \
   dv/tb/common/sbt_tb_ingress_monitor.sv dv/tb/common/sbt_tb_ingress_bind.sv \
-  dv/tb/common/sbt_tb_watchdog.sv
+  dv/tb/common/sbt_tb_watchdog.sv dv/tb/common/sbt_tb_timebase_check.sv
 # The checkers of dv/sva are bound in every build, so assertions are on.
 TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_queue_sva.sv dv/sva/sbt_backend_sva.sv
 TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv dv/sva/sbt_range_cover_sva.sv

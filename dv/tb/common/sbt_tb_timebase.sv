@@ -1,26 +1,69 @@
-module sbt_tb_timebase #(
-    parameter int TICK_PS = 4000
-) (
+module sbt_tb_timebase (
+    input  logic        run,           // core_half_ps is final
+    input  int          core_half_ps,
+    input  logic        core_stopped,  // clk_core held low
     output logic [63:0] time_gray,
     output logic [63:0] time_binary
 );
 
-  logic tick_clk = 1'b0;
+  // A tick lasts three core periods plus a drift of up to an eighth of a half
+  // period, drawn per seed. The specification asks for at least two core
+  // periods, and the drift slides the tick across every phase of clk_core.
+  localparam int TICK_HALVES = 6;
 
+  longint unsigned core_period_ps;
+  longint unsigned tick_ps;
+  int drift_ps;
+
+  // PAUSE WHILE STOPPED
+  // The timebase stands still while clk_core is stopped, and the pause is
+  // stretched to whole core periods, so the ticks keep the phase against
+  // clk_core that they had before the stop.
+  task automatic sit_out_stop();
+    realtime stopped_at = $realtime;
+    while (core_stopped) begin
+      longint unsigned stretch;
+      wait (!core_stopped);
+      stretch = (core_period_ps - longint'($realtime - stopped_at) % core_period_ps) % core_period_ps;
+      if (stretch != 0) #(stretch);
+    end
+  endtask
+
+  task automatic run_for(longint unsigned active_ps);
+    longint unsigned left = active_ps;
+    while (left > 0) begin
+      realtime begun;
+      if (core_stopped) sit_out_stop();
+      begun = $realtime;
+      fork
+        #(left);
+        @(posedge core_stopped);
+      join_any
+      disable fork;
+      left -= longint'($realtime - begun);
+    end
+  endtask
+
+  // COUNT
   // The count starts high so that carries into the upper half are exercised.
   initial begin
     time_binary = {1'b0, 31'($urandom), 32'($urandom)} | 64'h0000_00ff_ffff_f000;
     time_gray = time_binary ^ (time_binary >> 1);
     sbt_tb_pkg::timebase_count = time_binary;
-    forever begin
-      #(TICK_PS / 2) tick_clk = ~tick_clk;
-    end
-  end
 
-  always @(posedge tick_clk) begin
-    time_binary <= time_binary + 64'd1;
-    time_gray <= (time_binary + 64'd1) ^ ((time_binary + 64'd1) >> 1);
-    sbt_tb_pkg::timebase_count <= time_binary + 64'd1;
+    wait (run);
+    core_period_ps = 2 * longint'(core_half_ps);
+    drift_ps = 1 + int'($urandom % 32'(core_half_ps / 8 + 1));
+    tick_ps = TICK_HALVES * longint'(core_half_ps) + longint'(drift_ps);
+    sbt_tb_pkg::note($sformatf("timebase: tick %0d ps", tick_ps));
+    run_for(1 + {32'd0, $urandom} % tick_ps);
+
+    forever begin
+      time_binary <= time_binary + 64'd1;
+      time_gray <= (time_binary + 64'd1) ^ ((time_binary + 64'd1) >> 1);
+      sbt_tb_pkg::timebase_count <= time_binary + 64'd1;
+      run_for(tick_ps);
+    end
   end
 
 endmodule

@@ -110,6 +110,11 @@ module tb_enc;
   // TIMEBASE
   // The encoder takes the converted count, which steps at most once every
   // two core cycles.
+  sbt_tb_timebase_check timebase_check (
+      .clk_core (clk_core),
+      .time_gray(time_count ^ (time_count >> 1))
+  );
+
   initial begin
     time_count = {1'b0, 31'($urandom), 32'hffff_f000};
     timebase_count = time_count;
@@ -1193,6 +1198,7 @@ module tb_enc;
       default: fail($sformatf("unknown test %s", test));
     endcase
 
+    timebase_check.report();
     close_checks();
     report_and_finish();
   end

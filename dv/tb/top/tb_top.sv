@@ -58,6 +58,7 @@ module tb_top;
   int fabric_run_half_ps;  // restored after each fabric slowdown
   int slower_half_ps;
   bit core_clock_stopped;  // holds clk_core low from its next falling edge
+  bit clocks_read;
   longint unsigned fabric_cycle;
 
   // The half periods are read before the first edge, so that a run at
@@ -67,6 +68,7 @@ module tb_top;
     void'($value$plusargs("fabric_half_ps=%d", fabric_half_ps));
     fabric_run_half_ps = fabric_half_ps;
     slower_half_ps = (core_half_ps > fabric_half_ps) ? core_half_ps : fabric_half_ps;
+    clocks_read = 1'b1;
     fork
       forever begin
         #(core_half_ps);
@@ -203,9 +205,21 @@ module tb_top;
       .bid         (bid)
   );
 
+  // TIMEBASE
+  // The tick follows core_half_ps and stands still while clk_core is stopped,
+  // so every test keeps the timebase limit. The check counts the clk_core
+  // edges that are actually driven.
   sbt_tb_timebase timebase (
-      .time_gray  (time_gray),
-      .time_binary(time_binary)
+      .run         (clocks_read),
+      .core_half_ps(core_half_ps),
+      .core_stopped(core_clock_stopped),
+      .time_gray   (time_gray),
+      .time_binary (time_binary)
+  );
+
+  sbt_tb_timebase_check timebase_check (
+      .clk_core (clk_core),
+      .time_gray(time_gray)
   );
 
   sbt_tb_apb_if apb_bus (.clk(clk_fabric));
@@ -2521,6 +2535,7 @@ module tb_top;
       default: fail($sformatf("unknown test %s", test));
     endcase
 
+    timebase_check.report();
     close_checks();
     report_and_finish();
   end
