@@ -69,6 +69,8 @@ module tb_sbt_packer;
   // FIFO MODEL
   int unsigned fifo_level;
   int unsigned drain_percent;
+  int unsigned reads_asked;  // reads that happen whatever drain_percent says
+  int unsigned reads_done;
 
   always_comb fifo_free = 8'(FIFO_WORDS - fifo_level);
 
@@ -95,11 +97,14 @@ module tb_sbt_packer;
       end
       words_seen++;
     end
-    if (be_clear) fifo_level <= 0;
-    else
-      fifo_level <= fifo_level + (fifo_wr_valid ? 1 : 0) - ((fifo_level != 0 && $urandom_range(
-          99
-      ) < drain_percent) ? 1 : 0);
+    if (be_clear) begin
+      fifo_level <= 0;
+    end else begin
+      bit pop;
+      pop = fifo_level != 0 && (reads_done != reads_asked || $urandom_range(99) < drain_percent);
+      if (pop && reads_done != reads_asked) reads_done <= reads_done + 1;
+      fifo_level <= fifo_level + (fifo_wr_valid ? 1 : 0) - (pop ? 1 : 0);
+    end
   end
 
   // BEAT DRIVER
@@ -154,6 +159,55 @@ module tb_sbt_packer;
     end
   endtask
 
+  // PAD AGAINST A FULL FIFO
+  // The reader stops, so the FIFO fills and the carry keeps what follows.
+  // Then held bytes and a flush beat of flush_bytes leave more than 24 bytes
+  // in the carry with the pad still owed and no beat offered. With odd_word
+  // set, one more word leaves first, so the carry starts halfway through a
+  // frame. The carry is counted from the reference stream, and every case
+  // must spend at least one cycle in that state.
+
+  task automatic wait_words(input int unsigned words);
+    int guard = 0;
+    while (words_seen < words && guard < 2000) begin
+      @(negedge clk_core);
+      guard++;
+    end
+    if (words_seen < words) begin
+      $error("%0d of %0d words written", words_seen, words);
+      errors++;
+    end
+  endtask
+
+  task automatic pad_against_full_fifo(input int held, input int flush_bytes, input bit odd_word);
+    int unsigned stream_bytes;
+    int unsigned first_word;
+    int unsigned held_cycles = 0;
+    while (fifo_level != 0) @(negedge clk_core);
+    drain_percent = 0;
+    first_word = words_seen;
+    for (int n = 0; n < FIFO_WORDS / 2; n++) send_beat(16, 1'b0, 1'b0, 1'b0);
+    wait_words(first_word + FIFO_WORDS);
+    if (odd_word) begin
+      send_beat(8, 1'b0, 1'b0, 1'b0);
+      reads_asked++;
+      wait_words(first_word + FIFO_WORDS + 1);
+    end
+    if (held != 0) send_beat(held, 1'b0, 1'b0, 1'b0);
+    stream_bytes = expect_bytes.size() + flush_bytes;
+    send_beat(flush_bytes, 1'b0, 1'b1, 1'b0);
+    repeat (8) begin
+      @(posedge clk_core);
+      if (!beat_valid && fifo_free == 0 && stream_bytes - words_seen * 8 > 24) held_cycles++;
+    end
+    if (held_cycles == 0) begin
+      $error("a flush after %0d held bytes left at most 24 bytes behind the full FIFO", held);
+      errors++;
+    end
+    drain_percent = 100;
+    drain();
+  endtask
+
   // Clear in mid-traffic and restart the reference at stream offset 0
   task automatic clear_pipeline();
     be_clear = 1'b1;
@@ -206,6 +260,12 @@ module tb_sbt_packer;
       $error("64 full beats took %0d cycles", cycle_count - start_cycle);
       errors++;
     end
+
+    // Flush beats that leave 25 to 32 bytes behind a full FIFO
+    pad_against_full_fifo(10, 16, 1'b0);
+    pad_against_full_fifo(10, 16, 1'b1);
+    pad_against_full_fifo(16, 16, 1'b1);
+    pad_against_full_fifo(9, 16, 1'b1);
 
     // Random with a fast reader, then a slow one that fills the FIFO
     random_beats(3000, 10, 5, 20);
