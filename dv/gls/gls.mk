@@ -5,11 +5,14 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 
 # NETLISTS AND CELLS
-# The netlists default to those of make synth-encoder_flat and make
-# synth-fabric. The platform's cell models run in Icarus as they are, since
-# Icarus drives the delayed nets of their timing checks as copies of the
-# pins. dff.v and empty.v of the same folder are stand-ins for other tools
-# and are left out.
+# The netlists default to those of make synth-encoder_flat, make
+# synth-enc_front, make synth-enc_back and make synth-fabric. The
+# platform's cell models run in Icarus as they are, since Icarus drives the
+# delayed nets of their timing checks as copies of the pins. dff.v and
+# empty.v of the same folder are stand-ins for other tools and are left
+# out, so the physical-only cells of a routed netlist get empty modules
+# written at build time, and any other cell without a model fails the
+# build.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_SYN_RESULTS := $(BUILD_DIR)/syn/results/asap7/sbt
 GLS_ENCODER_NETLIST ?= $(GLS_SYN_RESULTS)/encoder_flat/1_2_yosys.v
@@ -20,126 +23,242 @@ GLS_SEQ_LIBERTY = $(wildcard $(GLS_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nld
 GLS_MACRO_MODELS := rtl/lib/sim/fakeregfile_64x64.v rtl/lib/sim/fakeregfile_128x64.v \
   rtl/lib/sim/fakeram_256x128.v
 
+# ENCODER MODE
+# flat runs the flattened encoder netlist. units runs the RTL wrapper
+# sbt_encoder around netlists of its two layout units, each the committed
+# routed netlist when there is one and otherwise the synthesized one. The
+# default is units once both routed netlists are committed.
+GLS_ROUTED_FRONT := syn/layout/enc_front/6_final.v.gz
+GLS_ROUTED_BACK := syn/layout/enc_back/6_final.v.gz
+GLS_SYN_FRONT := $(GLS_SYN_RESULTS)/enc_front/1_2_yosys.v
+GLS_SYN_BACK := $(GLS_SYN_RESULTS)/enc_back/1_2_yosys.v
+GLS_ROUTED_BOTH := $(and $(wildcard $(GLS_ROUTED_FRONT)),$(wildcard $(GLS_ROUTED_BACK)))
+GLS_ENCODER_MODE ?= $(if $(GLS_ROUTED_BOTH),units,flat)
+GLS_FRONT_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_FRONT)),$(GLS_ROUTED_FRONT),$(GLS_SYN_FRONT))
+GLS_BACK_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_BACK)),$(GLS_ROUTED_BACK),$(GLS_SYN_BACK))
+GLS_ENCODER_LIST := rtl/sbt_encoder.f
+GLS_ENCODER_WRAPPER = $(shell grep -l '^module sbt_encoder\b' \
+  $$(sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(GLS_ENCODER_LIST)))
+
 # REPLAY
+# The first encoder run is the fabric runs' sv48 replay with the FIFO always
+# read. The second is Sv39 with the jump from user space into the upper
+# half, BMAP 1, no cache or return stack, and stall mode, with the FIFO
+# reader holding until stall rises.
 GLS_PROG ?= interp_switch
 GLS_CFG ?= dv/tests/cases/cfg/sv48.json
 GLS_GROUPS ?= 3000
 GLS_SEED ?= 1
-GLS_ENCODER_DIR := $(GLS_DIR)/encoder
+GLS_STALL_PROG ?= sv39_upper
+GLS_STALL_CFG ?= dv/tests/cases/cfg/sv39.json
+GLS_STALL_SET ?= bmap=1 jtc=0 ras=0 stall_en=1
+GLS_STALL_GROUPS ?= 0
+GLS_ENCODER_DIR = $(GLS_DIR)/encoder_$(GLS_ENCODER_MODE)
 GLS_ENCODER_TB := dv/gls/tb_gls_encoder.sv
 
 GLS_FABRIC_DIR := $(GLS_DIR)/fabric
 GLS_FABRIC_TB := dv/gls/tb_gls_fabric.sv
 GLS_FABRIC_PROGS ?= interp_switch sort_quick
+GLS_AXI_GROUPS ?= 2000
+GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
+GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
 GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v, \
   $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(GLS_TOP_LIST)))
+GLS_AXI_SLAVE := dv/tb/common/sbt_tb_axi_slave.sv
 
-.PHONY: gls gls-encoder gls-fabric
+.PHONY: gls gls-encoder gls-encoder-build gls-encoder-sv48 gls-encoder-sv39 \
+  gls-fabric gls-fabric-build gls-fabric-buffer gls-fabric-axi
 
 gls: gls-encoder gls-fabric
 
-# A failing step stops the recipe, so the summary line is printed only
-# when the simulation, the compare and the changed-byte compare all gave
-# their expected result.
-gls-encoder: flow-home $(TB_DIR)/retire/$(GLS_PROG).rt
-	@test -s "$(GLS_ENCODER_NETLIST)" \
-	  || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }
-	@test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
-	  || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
-	@rm -rf $(GLS_ENCODER_DIR)
-	@mkdir -p $(GLS_ENCODER_DIR)/run
-	@start=$$(date +%s); \
-	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $(GLS_ENCODER_NETLIST) \
-	  -o $(GLS_ENCODER_DIR)/reset_flops.svh || exit 1; \
-	$(PYTHON) dv/gls/gls_stream.py stimulus --retire $(TB_DIR)/retire/$(GLS_PROG).rt --cfg $(GLS_CFG) \
-	  --groups $(GLS_GROUPS) --seed $(GLS_SEED) --out-dir $(GLS_ENCODER_DIR)/run || exit 1; \
-	$(IVERILOG) -g2012 -Irtl/include -I$(GLS_ENCODER_DIR) -s tb_gls_encoder -o $(GLS_ENCODER_DIR)/tb.vvp \
-	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_ENCODER_NETLIST) \
-	  > $(GLS_ENCODER_DIR)/build.log 2>&1 \
-	  || { grep -v 'sorry: ifnone' $(GLS_ENCODER_DIR)/build.log | tail -20; echo "FAIL: gls-encoder build"; exit 1; }; \
-	built=$$(date +%s); \
-	$(VVP) -n $(GLS_ENCODER_DIR)/tb.vvp +out_dir=$(GLS_ENCODER_DIR)/run/ \
-	  $$(cat $(GLS_ENCODER_DIR)/run/hart0.plusargs) > $(GLS_ENCODER_DIR)/sim.log 2>&1; \
-	grep -E 'ERROR|flop unknown|reset flops|groups driven' $(GLS_ENCODER_DIR)/sim.log | head -30; \
-	grep -q '^PASS: ' $(GLS_ENCODER_DIR)/sim.log \
-	  || { echo "FAIL: gls-encoder simulation, see $(GLS_ENCODER_DIR)/sim.log"; exit 1; }; \
-	simulated=$$(date +%s); \
-	$(PYTHON) dv/gls/gls_stream.py image --words $(GLS_ENCODER_DIR)/run/words.txt \
-	  -o $(GLS_ENCODER_DIR)/run/sink.bin || exit 1; \
-	$(PYTHON) model/sbt_model.py compare --records $(GLS_ENCODER_DIR)/run/hart0.rec \
-	  --decisions $(GLS_ENCODER_DIR)/run/hart0.dec --cfg $(GLS_CFG) \
-	  --trace $(GLS_ENCODER_DIR)/run/sink.bin --hart 0 \
-	  || { echo "FAIL: gls-encoder stream differs from the model"; exit 1; }; \
-	$(PYTHON) dv/gls/gls_stream.py image --words $(GLS_ENCODER_DIR)/run/words.txt --change-byte \
-	  -o $(GLS_ENCODER_DIR)/run/sink_changed.bin > /dev/null || exit 1; \
-	echo "model/sbt_model.py compare --records $(GLS_ENCODER_DIR)/run/hart0.rec \
-	  --decisions $(GLS_ENCODER_DIR)/run/hart0.dec --cfg $(GLS_CFG) \
-	  --trace $(GLS_ENCODER_DIR)/run/sink_changed.bin --hart 0" > $(GLS_ENCODER_DIR)/run/changed.cmd; \
-	$(PYTHON) dv/tb/common/expect_mismatch.py $(GLS_ENCODER_DIR)/run/changed.cmd \
-	  > $(GLS_ENCODER_DIR)/changed.log 2>&1 \
-	  || { cat $(GLS_ENCODER_DIR)/changed.log; echo "FAIL: gls-encoder compare passed a changed byte"; exit 1; }; \
-	echo "PASS: gls-encoder, $(GLS_GROUPS) groups of $(GLS_PROG), build $$((built - start)) s," \
-	  "simulation $$((simulated - built)) s, changed byte found"
+gls-encoder: gls-encoder-sv48 gls-encoder-sv39
 
+gls-fabric: gls-fabric-buffer gls-fabric-axi
+
+GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
+  || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
+
+# ENCODER BUILD
+# A routed netlist is committed compressed and is unpacked into the build
+# folder. The reset check covers the flops of both units in units mode.
+gls-encoder-build: flow-home
+	@$(GLS_CELL_CHECK)
+	@rm -rf $(GLS_ENCODER_DIR)
+	@mkdir -p $(GLS_ENCODER_DIR)
+	@start=$$(date +%s); \
+	case "$(GLS_ENCODER_MODE)" in \
+	flat) \
+	  test -s "$(GLS_ENCODER_NETLIST)" \
+	    || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }; \
+	  echo "gls-encoder: flat mode, encoder netlist $(GLS_ENCODER_NETLIST)"; \
+	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; rtl=;; \
+	units) \
+	  for source in $(GLS_FRONT_SOURCE) $(GLS_BACK_SOURCE); do \
+	    test -s $$source || { echo "FAIL: no unit netlist $$source (make synth-units)"; exit 1; }; \
+	  done; \
+	  netlists=; \
+	  for unit in front:$(GLS_FRONT_SOURCE) back:$(GLS_BACK_SOURCE); do \
+	    name=$${unit%%:*}; source=$${unit#*:}; \
+	    case $$source in \
+	    *.gz) gzip -dc $$source > $(GLS_ENCODER_DIR)/$$name.v || exit 1; kind=routed;; \
+	    *) cp $$source $(GLS_ENCODER_DIR)/$$name.v; kind=synthesized;; \
+	    esac; \
+	    echo "gls-encoder: units mode, $$name end from the $$kind netlist $$source"; \
+	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$name.v"; \
+	  done; \
+	  test -n "$(GLS_ENCODER_WRAPPER)" || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
+	  front=$$(sed -n 's/^ *sbt_frontend *\([a-z_0-9]*\) *($$/\1/p' $(GLS_ENCODER_WRAPPER)); \
+	  back=$$(sed -n 's/^ *sbt_enc_back *\([a-z_0-9]*\) *($$/\1/p' $(GLS_ENCODER_WRAPPER)); \
+	  test -n "$$front" -a -n "$$back" \
+	    || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }; \
+	  scopes="dut.$$front dut.$$back"; rtl=$(GLS_ENCODER_WRAPPER);; \
+	*) echo "FAIL: GLS_ENCODER_MODE must be flat or units"; exit 1;; \
+	esac; \
+	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) --netlist $$netlists \
+	  -o $(GLS_ENCODER_DIR)/physical_cells.v || exit 1; \
+	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $$netlists --scope $$scopes \
+	  -o $(GLS_ENCODER_DIR)/reset_flops.svh || exit 1; \
+	$(IVERILOG) -g2012 -Irtl/include -I$(GLS_ENCODER_DIR) -s tb_gls_encoder -o $(GLS_ENCODER_DIR)/tb.vvp \
+	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) \
+	  $(GLS_ENCODER_DIR)/physical_cells.v $$rtl $$netlists > $(GLS_ENCODER_DIR)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GLS_ENCODER_DIR)/build.log | tail -20; echo "FAIL: gls-encoder build"; exit 1; }; \
+	echo "gls-encoder: build $$(( $$(date +%s) - start )) s"
+
+# ENCODER RUNS
+# A run takes its name, program, configuration, overrides, group count and
+# plusargs. The compare uses the groups as the bench drove them, which are
+# checked against the planned ones. A failing step stops the recipe, so the
+# summary line is printed only when the simulation, the compare and the
+# changed-byte compare all gave their expected result.
+define GLS_ENCODER_RUN
+	@run=$(GLS_ENCODER_DIR)/$(1); \
+	rm -rf $$run; mkdir -p $$run; \
+	start=$$(date +%s); \
+	$(PYTHON) dv/gls/gls_stream.py stimulus --retire $(TB_DIR)/retire/$(2).rt --cfg $(3) \
+	  $(addprefix --set ,$(4)) --groups $(5) --seed $(GLS_SEED) --out-dir $$run || exit 1; \
+	$(VVP) -n $(GLS_ENCODER_DIR)/tb.vvp +out_dir=$$run/ +seed=$(GLS_SEED) $(6) \
+	  $$(cat $$run/hart0.plusargs) > $$run/sim.log 2>&1; \
+	grep -E 'ERROR|flop unknown|reset flops|groups driven|stall rose|reader holds' $$run/sim.log | head -30; \
+	grep -q '^PASS: ' $$run/sim.log || { echo "FAIL: gls-encoder $(1) simulation, see $$run/sim.log"; exit 1; }; \
+	simulated=$$(date +%s); \
+	$(PYTHON) dv/gls/gls_stream.py decisions --driven $$run/hart0.drv --planned $$run/hart0.rec \
+	  -o $$run/driven.dec || exit 1; \
+	$(PYTHON) dv/gls/gls_stream.py image --words $$run/words.txt -o $$run/sink.bin || exit 1; \
+	$(PYTHON) model/sbt_model.py compare --records $$run/hart0.drv --decisions $$run/driven.dec \
+	  --cfg $$run/hart0.json --trace $$run/sink.bin --hart 0 \
+	  || { echo "FAIL: gls-encoder $(1) stream differs from the model"; exit 1; }; \
+	$(PYTHON) dv/gls/gls_stream.py image --words $$run/words.txt --change-byte \
+	  -o $$run/sink_changed.bin > /dev/null || exit 1; \
+	echo "model/sbt_model.py compare --records $$run/hart0.drv --decisions $$run/driven.dec \
+	  --cfg $$run/hart0.json --trace $$run/sink_changed.bin --hart 0" > $$run/changed.cmd; \
+	$(PYTHON) dv/tb/common/expect_mismatch.py $$run/changed.cmd > $$run/changed.log 2>&1 \
+	  || { cat $$run/changed.log; echo "FAIL: gls-encoder $(1) compare passed a changed byte"; exit 1; }; \
+	echo "PASS: gls-encoder $(1) ($(GLS_ENCODER_MODE)), $$(grep -c '^G' $$run/hart0.drv) groups of $(2)," \
+	  "simulation $$((simulated - start)) s, changed byte found"
+endef
+
+gls-encoder-sv48: gls-encoder-build $(TB_DIR)/retire/$(GLS_PROG).rt
+	$(call GLS_ENCODER_RUN,sv48,$(GLS_PROG),$(GLS_CFG),,$(GLS_GROUPS),)
+
+gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
+	$(call GLS_ENCODER_RUN,sv39_stall,$(GLS_STALL_PROG),$(GLS_STALL_CFG),$(GLS_STALL_SET),$(GLS_STALL_GROUPS),+fifo_hold)
+
+# FABRIC BUILD
 # The fabric netlist is sbt_fabric synthesized at two harts, so it takes no
 # parameters. A copy of sbt_top without the parameter override of u_fabric
 # joins it to the RTL encoders, and the bench builds sbt_top at two harts.
-# The streams are compared even when the simulation reported an error, so
-# that one run gives both results.
-gls-fabric: flow-home $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
+# Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
+# model is compiled from a copy that tests the reduction XOR instead.
+gls-fabric-build: flow-home
 	@test -s "$(GLS_FABRIC_NETLIST)" \
 	  || { echo "FAIL: no fabric netlist $(GLS_FABRIC_NETLIST) (make synth-fabric)"; exit 1; }
-	@test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
-	  || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
-	@test $(words $(GLS_FABRIC_PROGS)) -eq 2 || { echo "FAIL: GLS_FABRIC_PROGS needs one program a hart"; exit 1; }
+	@$(GLS_CELL_CHECK)
 	@rm -rf $(GLS_FABRIC_DIR)
-	@mkdir -p $(GLS_FABRIC_DIR)/run
+	@mkdir -p $(GLS_FABRIC_DIR)
 	@start=$$(date +%s); \
 	sed -e '/^ *sbt_fabric #($$/,/^ *) u_fabric ($$/c\  sbt_fabric u_fabric (' rtl/sbt_top.v \
 	  > $(GLS_FABRIC_DIR)/sbt_top_gls.v; \
 	grep -q '^  sbt_fabric u_fabric ($$' $(GLS_FABRIC_DIR)/sbt_top_gls.v \
 	  || { echo "FAIL: no parameter override of u_fabric found in rtl/sbt_top.v"; exit 1; }; \
+	sed -e 's/\$$isunknown({awvalid, wvalid, bready})/((^{awvalid, wvalid, bready}) === 1'"'"'bx)/' \
+	  $(GLS_AXI_SLAVE) > $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv; \
+	grep -q '(^{awvalid, wvalid, bready}) ===' $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv \
+	  && ! grep -q 'isunknown' $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv \
+	  || { echo "FAIL: the unknown check of $(GLS_AXI_SLAVE) was not found to rewrite"; exit 1; }; \
+	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) \
+	  --netlist $(GLS_FABRIC_NETLIST) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $(GLS_FABRIC_NETLIST) \
 	  --scope dut.u_fabric -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
+	$(IVERILOG) -g2012 -Irtl/include -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
+	  dv/gls/sbt_gls_tb_pkg.sv $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv $(GLS_FABRIC_TB) \
+	  dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
+	  $(GLS_CELL_MODELS) $(GLS_FABRIC_DIR)/physical_cells.v $(GLS_FABRIC_NETLIST) \
+	  > $(GLS_FABRIC_DIR)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GLS_FABRIC_DIR)/build.log | tail -20; echo "FAIL: gls-fabric build"; exit 1; }; \
+	echo "gls-fabric: build $$(( $$(date +%s) - start )) s"
+
+# FABRIC RUNS
+# A run takes its name, group count, plusargs, configuration overrides and,
+# for the AXI run, how far from the end of the session the failing burst is. The streams are compared even when the
+# simulation reported an error, so that one run gives both results.
+define GLS_FABRIC_RUN
+	@test $(words $(GLS_FABRIC_PROGS)) -eq 2 || { echo "FAIL: GLS_FABRIC_PROGS needs one program a hart"; exit 1; }
+	@run=$(GLS_FABRIC_DIR)/$(1); \
+	rm -rf $$run; mkdir -p $$run; \
+	start=$$(date +%s); \
 	hart=0; for prog in $(GLS_FABRIC_PROGS); do \
 	  $(PYTHON) dv/gls/gls_stream.py stimulus --retire $(TB_DIR)/retire/$$prog.rt --cfg $(GLS_CFG) \
-	    --hart $$hart --groups $(GLS_GROUPS) --seed $$(( $(GLS_SEED) + hart )) --first-cycle 400 \
-	    --out-dir $(GLS_FABRIC_DIR)/run || exit 1; \
+	    $(addprefix --set ,$(4)) --hart $$hart --groups $(2) --seed $$(( $(GLS_SEED) + hart )) --first-cycle 400 \
+	    --out-dir $$run || exit 1; \
 	  hart=$$((hart + 1)); \
 	done; \
-	$(IVERILOG) -g2012 -Irtl/include -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
-	  $(GLS_FABRIC_TB) dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
-	  $(GLS_CELL_MODELS) $(GLS_FABRIC_NETLIST) > $(GLS_FABRIC_DIR)/build.log 2>&1 \
-	  || { grep -v 'sorry: ifnone' $(GLS_FABRIC_DIR)/build.log | tail -20; echo "FAIL: gls-fabric build"; exit 1; }; \
-	built=$$(date +%s); \
-	$(VVP) -n $(GLS_FABRIC_DIR)/tb.vvp +out_dir=$(GLS_FABRIC_DIR)/run/ \
-	  $$(cat $(GLS_FABRIC_DIR)/run/hart*.plusargs | sort -u) > $(GLS_FABRIC_DIR)/sim.log 2>&1; \
-	grep -E 'ERROR|flop unknown|reset flops|groups driven' $(GLS_FABRIC_DIR)/sim.log | head -30; \
+	plusargs="$(3)"; \
+	if [ -n "$(5)" ]; then \
+	  for hart in 0 1; do \
+	    $(PYTHON) model/sbt_model.py encode --records $$run/hart$$hart.rec --decisions $$run/hart$$hart.dec \
+	      --cfg $$run/hart$$hart.json -o $$run/model$$hart.bin || exit 1; \
+	  done; \
+	  burst=$$($(PYTHON) dv/gls/gls_stream.py bursts --back $(5) $$run/model0.bin $$run/model1.bin) || exit 1; \
+	  plusargs="$$plusargs +error_burst=$$burst"; \
+	fi; \
+	$(VVP) -n $(GLS_FABRIC_DIR)/tb.vvp +out_dir=$$run/ +seed=$(GLS_SEED) $$plusargs \
+	  $$(cat $$run/hart*.plusargs | sort -u) > $$run/sim.log 2>&1; \
+	grep -E 'ERROR|flop unknown|reset flops|groups driven|AXI sink' $$run/sim.log | head -30; \
 	simulation=pass; \
-	grep -q '^PASS: ' $(GLS_FABRIC_DIR)/sim.log \
-	  || { echo "FAIL: gls-fabric simulation, see $(GLS_FABRIC_DIR)/sim.log"; simulation=fail; }; \
+	grep -q '^PASS: ' $$run/sim.log \
+	  || { echo "FAIL: gls-fabric $(1) simulation, see $$run/sim.log"; simulation=fail; }; \
 	simulated=$$(date +%s); \
-	test -s $(GLS_FABRIC_DIR)/run/window.txt || { echo "FAIL: gls-fabric read no buffer back"; exit 1; }; \
-	$(PYTHON) dv/gls/gls_stream.py window --words $(GLS_FABRIC_DIR)/run/window.txt \
-	  -o $(GLS_FABRIC_DIR)/run/sink.bin || exit 1; \
+	test -s $$run/window.txt || { echo "FAIL: gls-fabric $(1) read no sink back"; exit 1; }; \
+	$(PYTHON) dv/gls/gls_stream.py window --words $$run/window.txt -o $$run/sink.bin || exit 1; \
 	for hart in 0 1; do \
-	  $(PYTHON) model/sbt_model.py compare --records $(GLS_FABRIC_DIR)/run/hart$$hart.rec \
-	    --decisions $(GLS_FABRIC_DIR)/run/hart$$hart.dec --cfg $(GLS_CFG) \
-	    --trace $(GLS_FABRIC_DIR)/run/sink.bin --hart $$hart \
-	    || { echo "FAIL: gls-fabric stream of hart $$hart differs from the model"; exit 1; }; \
+	  $(PYTHON) model/sbt_model.py compare --records $$run/hart$$hart.rec \
+	    --decisions $$run/hart$$hart.dec --cfg $$run/hart$$hart.json \
+	    --trace $$run/sink.bin --hart $$hart $(if $(5),--full) \
+	    || { echo "FAIL: gls-fabric $(1) stream of hart $$hart differs from the model"; exit 1; }; \
 	done; \
 	for hart in 0 1; do \
-	  echo "model/sbt_model.py compare --records $(GLS_FABRIC_DIR)/run/hart$$hart.rec \
-	    --decisions $(GLS_FABRIC_DIR)/run/hart$$hart.dec --cfg $(GLS_CFG) \
-	    --trace $(GLS_FABRIC_DIR)/run/sink_changed.bin --hart $$hart"; \
-	done > $(GLS_FABRIC_DIR)/run/changed.cmd || exit 1; \
-	$(PYTHON) dv/gls/gls_stream.py window --words $(GLS_FABRIC_DIR)/run/window.txt --change-byte \
-	  -o $(GLS_FABRIC_DIR)/run/sink_changed.bin > /dev/null || exit 1; \
-	$(PYTHON) dv/tb/common/expect_mismatch.py $(GLS_FABRIC_DIR)/run/changed.cmd \
-	  > $(GLS_FABRIC_DIR)/changed.log 2>&1 \
-	  || { cat $(GLS_FABRIC_DIR)/changed.log; echo "FAIL: gls-fabric compare passed a changed byte"; exit 1; }; \
-	echo "gls-fabric: streams match the model, changed byte found, build $$((built - start)) s," \
-	  "simulation $$((simulated - built)) s"; \
+	  echo "model/sbt_model.py compare --records $$run/hart$$hart.rec \
+	    --decisions $$run/hart$$hart.dec --cfg $$run/hart$$hart.json \
+	    --trace $$run/sink_changed.bin --hart $$hart $(if $(5),--full)"; \
+	done > $$run/changed.cmd || exit 1; \
+	$(PYTHON) dv/gls/gls_stream.py window --words $$run/window.txt --change-byte \
+	  -o $$run/sink_changed.bin > /dev/null || exit 1; \
+	$(PYTHON) dv/tb/common/expect_mismatch.py $$run/changed.cmd > $$run/changed.log 2>&1 \
+	  || { cat $$run/changed.log; echo "FAIL: gls-fabric $(1) compare passed a changed byte"; exit 1; }; \
+	echo "gls-fabric $(1): streams match the model, changed byte found, simulation" \
+	  "$$((simulated - start)) s"; \
 	test $$simulation = pass || exit 1; \
-	echo "PASS: gls-fabric, $(GLS_GROUPS) groups a hart of $(GLS_FABRIC_PROGS)"
+	echo "PASS: gls-fabric $(1), $(2) groups a hart of $(GLS_FABRIC_PROGS)"
+endef
+
+gls-fabric-buffer: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
+	$(call GLS_FABRIC_RUN,buffer,$(GLS_GROUPS),,,)
+
+# W is ready 70% of cycles, responses take 100 to 400 fabric cycles, and
+# burst GLS_AXI_ERROR_BACK from the end of the session returns SLVERR.
+# BMAP 1 without cache or return stack gives several times the bytes of
+# sv48, so the session writes enough bursts for some to be in flight at
+# the error.
+gls-fabric-axi: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
+	$(call GLS_FABRIC_RUN,axi,$(GLS_AXI_GROUPS),+sink_axi,$(GLS_AXI_SET),$(GLS_AXI_ERROR_BACK))

@@ -48,19 +48,39 @@ def regroup(records, generator, groups, bubble_percent, first_cycle):
     return planned
 
 
-def stimulus(args):
+# Only the model's fields and STALL_EN can be set, since the bench drives
+# the other registers of the hart with fixed values.
+SETTABLE = tb_config.MODEL_FIELDS + ("stall_en",)
+
+
+def settings_of(args):
     with open(args.cfg) as handle:
         settings = json.load(handle)
     fields = dict(tb_config.DEFAULTS)
     fields.update({key: settings[key] for key in tb_config.MODEL_FIELDS if key in settings})
+    for text in args.set:
+        key, _, value = text.partition("=")
+        if key not in SETTABLE or not value:
+            sys.exit(f"error: --set {text}: expected one of {', '.join(SETTABLE)} and a value")
+        fields[key] = int(value, 0)
+    return fields
 
+
+def stimulus(args):
+    fields = settings_of(args)
     generator = random.Random(args.seed)
     records = model_records.read_retire(args.retire)
-    planned = regroup(records, generator, args.groups, args.bubble_percent, args.first_cycle)
-    if len(planned) < args.groups:
+    limit = args.groups if args.groups > 0 else len(records)
+    planned = regroup(records, generator, limit, args.bubble_percent, args.first_cycle)
+    if args.groups > 0 and len(planned) < args.groups:
         sys.exit(f"error: {args.retire} holds only {len(planned)} groups, {args.groups} asked")
 
+    # The model reads the hart's settings from a file of its own, which
+    # carries the overrides.
     os.makedirs(args.out_dir, exist_ok=True)
+    with open(os.path.join(args.out_dir, f"hart{args.hart}.json"), "w") as handle:
+        json.dump({key: fields[key] for key in tb_config.MODEL_FIELDS}, handle, indent=2)
+        handle.write("\n")
     groups = [model_records.Group(cycle, (args.time_base + cycle // 2) & MASK64, group)
               for cycle, group in planned]
     with open(os.path.join(args.out_dir, f"hart{args.hart}.rec"), "w") as handle:
@@ -86,6 +106,51 @@ def stimulus(args):
     instructions = sum(record.count for group in groups for record in group.records)
     print(f"hart {args.hart}: {len(groups)} groups, {sum(len(group.records) for group in groups)} records, "
           f"{instructions} instructions, cycles {groups[0].cycle} to {last_cycle}")
+
+
+# DRIVEN GROUPS
+# A core that honours stall presents each group later than planned, so the
+# bench writes the groups as it drove them. In stall mode no group may be
+# dropped before STALL_LIMIT expires, and the bench keeps every stall far
+# shorter than that, so every driven group is admitted.
+def decisions(args):
+    groups = model_records.read_groups(args.driven)
+    if not groups:
+        sys.exit(f"error: {args.driven} holds no group")
+    cycles = [group.cycle for group in groups]
+    if any(later <= earlier for earlier, later in zip(cycles, cycles[1:])):
+        sys.exit(f"error: {args.driven}: group cycles do not increase")
+    deferred = 0
+    if args.planned:
+        planned = model_records.read_groups(args.planned)
+        if [group.records for group in planned] != [group.records for group in groups]:
+            sys.exit(f"error: {args.driven} does not hold the groups of {args.planned} in order")
+        deferred = sum(1 for group, plan in zip(groups, planned) if group.cycle != plan.cycle)
+    last_cycle = cycles[-1]
+    entries = [(0, "R")] + [(cycle, "A") for cycle in cycles] + [(last_cycle + 1, "S")]
+    with open(args.output, "w") as handle:
+        model_records.write_decisions(entries, handle)
+    print(f"{len(groups)} groups driven up to cycle {last_cycle}, {deferred} of them later than "
+          f"planned")
+
+
+# AXI SESSION
+# The model's streams give the number of bursts that a session writes when
+# nothing fails: every hart pads to a frame at the flush, and the funnel
+# closes the last segment.
+def bursts(args):
+    frames = 0
+    for path in args.streams:
+        size = os.path.getsize(path)
+        if size == 0:
+            sys.exit(f"error: {path} is empty")
+        frames += -(-size // FRAME_BYTES)
+    segments = -(-frames // SEGMENT_DATA_FRAMES)
+    total = 2 * segments
+    if total <= args.back:
+        sys.exit(f"error: the session writes {total} bursts, too few to fail burst "
+                 f"{args.back} from the end")
+    print(total - args.back)
 
 
 # SINK IMAGE
@@ -168,8 +233,10 @@ def main():
     make = commands.add_parser("stimulus", help="drive log, decision log and plusargs")
     make.add_argument("--retire", required=True)
     make.add_argument("--cfg", required=True)
+    make.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
+                      help="override a field of the configuration")
     make.add_argument("--hart", type=int, default=0)
-    make.add_argument("--groups", type=int, required=True)
+    make.add_argument("--groups", type=int, required=True, help="0 for every group")
     make.add_argument("--seed", type=int, default=1)
     make.add_argument("--bubble-percent", type=int, default=15)
     make.add_argument("--first-cycle", type=int, default=64)
@@ -186,8 +253,18 @@ def main():
     readback.add_argument("--change-byte", action="store_true", help="flip bit 7 of the middle byte")
     readback.add_argument("-o", "--output", required=True)
 
+    driven = commands.add_parser("decisions", help="decision log of the groups the bench drove")
+    driven.add_argument("--driven", required=True, help="groups as the bench drove them")
+    driven.add_argument("--planned", help="planned groups, which must be the same in order")
+    driven.add_argument("-o", "--output", required=True)
+
+    count = commands.add_parser("bursts", help="number of the burst to fail in an AXI session")
+    count.add_argument("--back", type=int, default=3, help="bursts from the end of the session")
+    count.add_argument("streams", nargs="+", help="the model's stream of each hart")
+
     args = parser.parse_args()
-    {"stimulus": stimulus, "image": image, "window": window}[args.command](args)
+    {"stimulus": stimulus, "image": image, "window": window, "decisions": decisions,
+     "bursts": bursts}[args.command](args)
 
 
 if __name__ == "__main__":

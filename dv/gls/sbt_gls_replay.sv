@@ -6,6 +6,7 @@ module sbt_gls_replay #(
     clk,
     cycle,
     time_count,
+    stall,
     rt_valid,
     rt_start,
     rt_count,
@@ -26,6 +27,7 @@ module sbt_gls_replay #(
   input wire clk;
   input wire [31:0] cycle;  // core cycles since the reset release, -1 before
   input wire [SBT_TIME_W-1:0] time_count;
+  input wire stall;
   output reg [SBT_LANES-1:0] rt_valid;
   output reg [SBT_LANES*SBT_ADDR_W-1:0] rt_start;
   output reg [SBT_LANES*SBT_COUNT_W-1:0] rt_count;
@@ -40,7 +42,9 @@ module sbt_gls_replay #(
   // STATE
   integer errors = 0;
   integer groups_driven = 0;
+  integer groups_deferred = 0;
   integer first_cycle = -1;
+  integer last_driven = -1;  // sampling cycle of the last group driven
   reg finished = 1'b0;
   integer records_fd;
   reg [LINE_W-1:0] line;
@@ -50,6 +54,12 @@ module sbt_gls_replay #(
   reg [1023:0] out_dir;
   reg [1023:0] path;
   integer fields;
+  integer driven_fd;
+  integer stall_seed;
+  integer stall_run = 0;  // cycles that stall has been seen high
+  integer stall_lag = 0;
+  integer delay = 0;  // cycles the replay runs behind its drive log
+  reg held;
 
   task fail;
     input [LINE_W-1:0] message;
@@ -133,7 +143,9 @@ module sbt_gls_replay #(
     reg [SBT_CTX_W-1:0] context_id;
     reg [SBT_CAUSE_W-1:0] cause;
     begin
-      if (next_timebase !== time_count) fail("drive log timebase differs from the bench timebase");
+      if (delay == 0 && next_timebase !== time_count)
+        fail("drive log timebase differs from the bench timebase");
+      $fwrite(driven_fd, "G %0d %0h\n", cycle + 1, time_count);
       lane = 0;
       while (line_valid && first_char(
           line
@@ -164,12 +176,16 @@ module sbt_gls_replay #(
           rt_priv[lane*SBT_PRIV_W+:SBT_PRIV_W] = priv;
           rt_context[lane*SBT_CTX_W+:SBT_CTX_W] = context_id;
           rt_cause[lane*SBT_CAUSE_W+:SBT_CAUSE_W] = cause;
+          $fwrite(driven_fd, "R %016h %0d %0d %0d %0d %016h %0d %08h %02h\n", start, count, size,
+                  kind, taken, target, priv, context_id, cause);
         end
         lane = lane + 1;
         read_line;
       end
       if (lane == 0) fail("records file: group without records");
       groups_driven = groups_driven + 1;
+      if (delay != 0) groups_deferred = groups_deferred + 1;
+      last_driven = cycle + 1;
     end
   endtask
 
@@ -177,6 +193,11 @@ module sbt_gls_replay #(
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
     $sformat(path, "%0shart%0d.rec", out_dir, HART);
     records_fd = $fopen(path, "r");
+    $sformat(path, "%0shart%0d.drv", out_dir, HART);
+    driven_fd = $fopen(path, "w");
+    if (driven_fd == 0) fail("cannot write its driven groups");
+    if (!$value$plusargs("seed=%d", stall_seed)) stall_seed = 1;
+    stall_seed = stall_seed + 7919 * HART;
     if (records_fd == 0) begin
       fail("cannot open its records file");
       finished = 1'b1;
@@ -188,20 +209,39 @@ module sbt_gls_replay #(
     clear_lanes;
   end
 
+  // DRIVE
   // Inputs change at the falling edge, half a cycle ahead of the sampling
-  // edge of cycle + 1.
+  // edge of cycle + 1. The core may go on presenting groups for up to two
+  // cycles after stall rises, and each stall draws how many of them it
+  // uses. A group that falls due while held slides back with every later
+  // one.
   integer sampling_cycle;
 
   always @(negedge clk) begin
     sampling_cycle = cycle + 1;
+    if (stall === 1'b1) begin
+      if (stall_run == 0) stall_lag = {$random(stall_seed)} % 3;
+      stall_run = stall_run + 1;
+    end else begin
+      stall_run = 0;
+    end
+    held = stall_run > stall_lag;
     clear_lanes;
-    if (next_cycle >= 0 && sampling_cycle == next_cycle) begin
-      drive_group;
-      read_group_header;
-    end else if (next_cycle >= 0 && sampling_cycle > next_cycle) begin
+    if (next_cycle >= 0 && sampling_cycle == next_cycle + delay) begin
+      if (held) begin
+        delay = delay + 1;
+      end else begin
+        drive_group;
+        read_group_header;
+      end
+    end else if (next_cycle >= 0 && sampling_cycle > next_cycle + delay) begin
       fail("records file: group cycles out of order");
       next_cycle = -1;
       finished   = 1'b1;
+    end
+    if (finished && driven_fd != 0) begin
+      $fclose(driven_fd);
+      driven_fd = 0;
     end
   end
 

@@ -14,7 +14,9 @@ module tb_gls_encoder;
   localparam KNOWN_CYCLE = 4;  // outputs must be known this long after the reset release
   localparam DRAIN_LIMIT = 20000;
   localparam LINE_W = 8 * 256;
-  localparam [SBT_FIFO_PTR_W:0] FIFO_FREE_ALL = 1 << SBT_FIFO_PTR_W;
+  localparam FIFO_WORDS = 1 << SBT_FIFO_PTR_W;
+  localparam READ_SEEN_CYCLES = 2;  // a read reaches the write side's free count this late
+  localparam HOLD_LIMIT = 4000;  // longest reader hold, far below STALL_LIMIT
   localparam [SBT_OVF_SPACE_WORDS_WIDTH-1:0] OVF_SPACE = SBT_RST_OVF_SPACE;
 
   // CLOCK AND RESET
@@ -47,9 +49,8 @@ module tb_gls_encoder;
   wire fifo_wr_entry;
   wire enc_idle;
   wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
+  reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;
 
-  // The FIFO is taken to drain at once, so it always reports its whole
-  // depth free and no group is dropped.
   sbt_encoder dut (
       .clk_core       (clk_core),
       .rst_core_n     (rst_core_n),
@@ -76,7 +77,7 @@ module tb_gls_encoder;
       .cfg_cmp_ctrl   ({SBT_FAB_CMP_CTRL_W{1'b0}}),
       .hart_enable    (hart_enable),
       .fabric_reset   (fabric_reset),
-      .fifo_free      (FIFO_FREE_ALL),
+      .fifo_free      (fifo_free),
       .fifo_wr_valid  (fifo_wr_valid),
       .fifo_wr_data   (fifo_wr_data),
       .fifo_wr_entry  (fifo_wr_entry),
@@ -89,8 +90,13 @@ module tb_gls_encoder;
   integer words_written = 0;
   integer words_fd;
   reg [SBT_TIME_W-1:0] time_base;
-  integer last_cycle;
   reg [1023:0] out_dir;
+  reg stall_enabled;
+  reg fifo_hold_mode;
+  integer stall_rises = 0;
+  integer stall_cycles = 0;
+  integer stall_high_cycles = 0;  // current run
+  reg stall_before = 1'b0;
 
   task fail;
     input [LINE_W-1:0] message;
@@ -123,6 +129,7 @@ module tb_gls_encoder;
       .clk       (clk_core),
       .cycle     (cycle),
       .time_count(time_count),
+      .stall     (stall),
       .rt_valid  (rt_valid),
       .rt_start  (rt_start),
       .rt_count  (rt_count),
@@ -135,14 +142,81 @@ module tb_gls_encoder;
       .rt_cause  (rt_cause)
   );
 
+  // FIFO
+  // The reader takes a word a cycle, and the write side sees each read
+  // READ_SEEN_CYCLES later, as through the crossing. With +fifo_hold the
+  // reader stops until stall has been high for a drawn number of cycles,
+  // then frees a drawn number of words, so that stall rises again and
+  // again. The reader never holds once the replay has ended.
+  integer fifo_used = 0;
+  integer fifo_seen_used = 0;
+  reg [READ_SEEN_CYCLES-1:0] reads_in_flight = 0;
+  reg reading;
+  reg replay_done = 1'b0;
+  integer hold_cycles = 0;
+  integer hold_stall_target = 0;
+  integer drain_left = 0;
+  integer fifo_seed = 1;
+  integer fifo_full_cycles = 0;
+  integer reader_holds = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n !== 1'b1 || fabric_reset) begin
+      fifo_used = 0;
+      fifo_seen_used = 0;
+      reads_in_flight = 0;
+    end else begin
+      if (fifo_wr_valid === 1'b1) begin
+        if (fifo_used == FIFO_WORDS) fail("FIFO write with every word in use");
+        fifo_used = fifo_used + 1;
+        fifo_seen_used = fifo_seen_used + 1;
+      end
+      if (reads_in_flight[READ_SEEN_CYCLES-1]) fifo_seen_used = fifo_seen_used - 1;
+      reading = 1'b0;
+      if (fifo_used > 0) begin
+        if (!fifo_hold_mode || replay_done) begin
+          reading = 1'b1;
+        end else if (drain_left > 0) begin
+          reading = 1'b1;
+          drain_left = drain_left - 1;
+        end else begin
+          if (hold_cycles == 0) begin
+            reader_holds = reader_holds + 1;
+            hold_stall_target = 16 + {$random(fifo_seed)} % 240;
+          end
+          hold_cycles = hold_cycles + 1;
+          if (stall_high_cycles >= hold_stall_target || hold_cycles >= HOLD_LIMIT) begin
+            drain_left  = 2 + {$random(fifo_seed)} % 31;
+            hold_cycles = 0;
+          end
+        end
+      end
+      if (reading) fifo_used = fifo_used - 1;
+      reads_in_flight = {reads_in_flight[READ_SEEN_CYCLES-2:0], reading};
+      if (fifo_used == FIFO_WORDS) fifo_full_cycles = fifo_full_cycles + 1;
+    end
+    fifo_free <= FIFO_WORDS - fifo_seen_used;
+  end
+
   // OUTPUT CHECKS
+  // No group may be dropped: without STALL_EN the reader never holds, and
+  // with it the core honours stall and every hold is far shorter than
+  // STALL_LIMIT.
   always @(posedge clk_core) begin
     if (cycle >= KNOWN_CYCLE) begin
       if ((^{stall, trigger, fifo_wr_valid, enc_idle, ovf_count_gray}) === 1'bx)
         fail("control output unknown");
-      if (stall !== 1'b0) fail("stall raised with STALL_EN clear");
+      if (stall === 1'b1 && !stall_enabled) fail("stall raised with STALL_EN clear");
+      if (stall === 1'b1 && !stall_before) stall_rises = stall_rises + 1;
+      if (stall === 1'b1) begin
+        stall_cycles = stall_cycles + 1;
+        stall_high_cycles = stall_high_cycles + 1;
+      end else begin
+        stall_high_cycles = 0;
+      end
+      stall_before = stall === 1'b1;
       if (trigger !== 1'b0) fail("trigger raised with the comparators off");
-      if (ovf_count_gray !== 0) fail("overflow count moved with the FIFO always free");
+      if (ovf_count_gray !== 0) fail("overflow count moved, so a group was dropped");
       if (fifo_wr_valid === 1'b1) begin
         if ((^{fifo_wr_data, fifo_wr_entry}) === 1'bx) fail("FIFO write data unknown");
         $fwrite(words_fd, "%0d %016h\n", fifo_wr_entry, fifo_wr_data);
@@ -159,7 +233,9 @@ module tb_gls_encoder;
     if (!$value$plusargs("cfg_hart0=%h", cfg_hart)) fail("no +cfg_hart0");
     if (!$value$plusargs("sync_per=%d", cfg_sync_per)) fail("no +sync_per");
     if (!$value$plusargs("time_base=%h", time_base)) fail("no +time_base");
-    if (!$value$plusargs("last_cycle0=%d", last_cycle)) fail("no +last_cycle0");
+    if (!$value$plusargs("seed=%d", fifo_seed)) fifo_seed = 1;
+    fifo_hold_mode = $test$plusargs("fifo_hold");
+    stall_enabled = cfg_hart[SBT_HART_CFG_STALL_EN_LSB];
     words_fd = $fopen({out_dir, "words.txt"}, "w");
     if (words_fd == 0) fail("cannot write words.txt");
     time_count = time_base;
@@ -197,7 +273,10 @@ module tb_gls_encoder;
     hart_enable = 1'b1;
 
     // REPLAY
-    wait (cycle == last_cycle + 1);
+    // The disable follows the last group by one cycle, as the decision log
+    // has it.
+    wait (replay.finished && cycle == replay.last_driven + 1);
+    replay_done = 1'b1;
     @(negedge clk_core);
     hart_enable = 1'b0;
     waited = 0;
@@ -213,6 +292,11 @@ module tb_gls_encoder;
     $fclose(words_fd);
     $display("%0d groups driven, %0d words written, %0d cycles", replay.groups_driven,
              words_written, cycle);
+    $display("stall rose %0d times and was high %0d cycles, %0d groups deferred,", stall_rises,
+             stall_cycles, replay.groups_deferred, " %0d reader holds, FIFO full %0d cycles",
+             reader_holds, fifo_full_cycles);
+    if (fifo_hold_mode && stall_rises == 0) fail("stall never rose under FIFO backpressure");
+    if (!fifo_hold_mode && stall_rises != 0) fail("stall rose with the FIFO always read");
     if (errors == 0) $display("PASS: gate-level replay simulation");
     else $display("FAIL: gate-level replay simulation, %0d errors", errors);
     $finish;

@@ -19,6 +19,11 @@ module tb_gls_fabric;
   localparam [SBT_FAB_APB_ADDR_W-1:0] WINDOW_BASE = 1 << SBT_FAB_WINDOW_ADDR_W;
   localparam [31:0] CTRL_EN = 1 << SBT_CTRL_EN_LSB;
   localparam [31:0] CTRL_FLUSH = 1 << SBT_CTRL_FLUSH_LSB;
+  localparam [31:0] CTRL_SINK_AXI = 1 << SBT_CTRL_SINK_AXI_LSB;
+  localparam BURST_BYTES = 256;
+  localparam BEAT_BYTES = 16;
+  localparam [63:0] SINK_BASE = 64'h8_0000_0000;
+  localparam [31:0] SINK_SIZE = 32'h0001_0000;  // no wrap in one replay
   localparam [31:0] HART_EN_ALL = (1 << HARTS) - 1;
 
   // CLOCKS AND RESETS
@@ -56,6 +61,7 @@ module tb_gls_fabric;
   wire [HARTS*SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   wire [HARTS*SBT_LANES*SBT_CTX_W-1:0] rt_context;
   wire [HARTS*SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  wire [HARTS-1:0] stall;
 
   genvar hart;
   generate
@@ -66,6 +72,7 @@ module tb_gls_fabric;
           .clk       (clk_core),
           .cycle     (cycle),
           .time_count(time_binary),
+          .stall     (stall[hart]),
           .rt_valid  (rt_valid[hart*SBT_LANES+:SBT_LANES]),
           .rt_start  (rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
           .rt_count  (rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
@@ -81,8 +88,7 @@ module tb_gls_fabric;
   endgenerate
 
   // DUT
-  // sbt_top with RTL encoders and the fabric side as a netlist. The AXI
-  // port is idle in an on-chip buffer session, so its inputs are tied.
+  // sbt_top with RTL encoders and the fabric side as a netlist.
   reg [SBT_FAB_APB_ADDR_W-1:0] paddr = 0;
   reg psel = 1'b0;
   reg penable = 1'b0;
@@ -92,7 +98,6 @@ module tb_gls_fabric;
   wire [SBT_FAB_APB_DATA_W-1:0] prdata;
   wire pready;
   wire pslverr;
-  wire [HARTS-1:0] stall;
   wire [HARTS-1:0] trigger;
   wire awvalid;
   wire [SBT_FAB_AXI_ADDR_W-1:0] awaddr;
@@ -107,6 +112,11 @@ module tb_gls_fabric;
   wire [SBT_FAB_AXI_STRB_W-1:0] wstrb;
   wire wlast;
   wire bready;
+  wire awready;
+  wire wready;
+  wire bvalid;
+  wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
+  wire [SBT_FAB_AXI_ID_W-1:0] bid;
 
   sbt_top #(
       .NUM_HARTS(HARTS),
@@ -140,7 +150,7 @@ module tb_gls_fabric;
       .pready      (pready),
       .pslverr     (pslverr),
       .awvalid     (awvalid),
-      .awready     (1'b1),
+      .awready     (awready),
       .awaddr      (awaddr),
       .awlen       (awlen),
       .awsize      (awsize),
@@ -149,14 +159,40 @@ module tb_gls_fabric;
       .awcache     (awcache),
       .awprot      (awprot),
       .wvalid      (wvalid),
-      .wready      (1'b1),
+      .wready      (wready),
       .wdata       (wdata),
       .wstrb       (wstrb),
       .wlast       (wlast),
-      .bvalid      (1'b0),
+      .bvalid      (bvalid),
       .bready      (bready),
-      .bresp       ({SBT_FAB_AXI_RESP_W{1'b0}}),
-      .bid         ({SBT_FAB_AXI_ID_W{1'b0}})
+      .bresp       (bresp),
+      .bid         (bid)
+  );
+
+  // AXI MEMORY
+  // The top-level bench's memory model. It stays idle, and fails on any
+  // AXI request, until a system-memory session opens its window.
+  sbt_tb_axi_slave axi (
+      .clk    (clk_fabric),
+      .rst_n  (rst_fabric_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awid   (awid),
+      .awcache(awcache),
+      .awprot (awprot),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bresp  (bresp),
+      .bid    (bid)
   );
 
   // RUN STATE
@@ -170,6 +206,8 @@ module tb_gls_fabric;
   reg [31:0] sync_per;
   reg [1023:0] out_dir;
   reg checking = 1'b0;
+  reg sink_axi;
+  integer error_burst;
 
   task fail;
     input [8*256-1:0] message;
@@ -243,11 +281,14 @@ module tb_gls_fabric;
       // Write data comes from the writer's staging storage, which has no
       // reset, so it is only checked while WVALID qualifies it.
       if (wvalid === 1'b1 && (^wdata) === 1'bx) fail("AXI WDATA unknown while WVALID is high");
-      if (awvalid !== 1'b0 || wvalid !== 1'b0) fail("AXI write in an on-chip buffer session");
+      if (awvalid === 1'b1 && (^{awaddr, awlen, awsize, awburst, awid, awcache, awprot}) === 1'bx)
+        fail("AXI AW payload unknown while AWVALID is high");
+      if (wvalid === 1'b1 && (^{wstrb, wlast}) === 1'bx)
+        fail("AXI WSTRB or WLAST unknown while WVALID is high");
     end
   end
 
-  // RUN
+  // READBACK STATE
   integer polls;
   integer offset;
   integer words_fd;
@@ -256,7 +297,91 @@ module tb_gls_fabric;
   reg [31:0] word;
   reg [31:0] wptr;
   reg [31:0] status;
+  reg [31:0] iptr;
+  reg [31:0] high;
+  reg [63:0] error_address;
+  reg [127:0] beat;
+  integer image_bytes;
+  integer unwritten;
 
+  // BUFFER READBACK
+  task read_buffer;
+    begin
+      apb_read(SBT_REG_SINK_WPTR_LO, wptr);
+      apb_read(SBT_REG_STATUS, status);
+      if (wptr % SEGMENT_BYTES != 0 || wptr == 0 || wptr > BUF_BYTES)
+        fail("SINK_WPTR is not a segment offset inside the buffer");
+      if (status[SBT_STATUS_WRAPPED_LSB] !== 1'b0 || status[SBT_STATUS_FULL_LSB] !== 1'b0)
+        fail("buffer wrapped or full");
+      words_fd = $fopen({out_dir, "window.txt"}, "w");
+      if (words_fd == 0) fail("cannot write window.txt");
+      for (offset = 0; offset < wptr && offset < BUF_BYTES; offset = offset + 4) begin
+        apb_read(WINDOW_BASE + offset, word);
+        $fwrite(words_fd, "%08h\n", word);
+      end
+      $fclose(words_fd);
+    end
+  endtask
+
+  // SYSTEM MEMORY READBACK
+  // One burst fails and nothing wraps, so the writer stops with SINK_WPTR
+  // at the failing burst and ERR_ADDR holding its address. SINK_IPTR
+  // counts every burst issued, which the memory model counted too. The
+  // image is the whole segments below SINK_WPTR, so a hart's stream there
+  // is a prefix of the model's.
+  task read_axi_sink;
+    begin
+      apb_read(SBT_REG_SINK_WPTR_LO, wptr);
+      apb_read(SBT_REG_SINK_WPTR_HI, high);
+      if (high !== 0) fail("SINK_WPTR_HI not 0");
+      apb_read(SBT_REG_SINK_IPTR_LO, iptr);
+      apb_read(SBT_REG_SINK_IPTR_HI, high);
+      if (high !== 0) fail("SINK_IPTR_HI not 0");
+      apb_read(SBT_REG_ERR_ADDR_LO, error_address[31:0]);
+      apb_read(SBT_REG_ERR_ADDR_HI, error_address[63:32]);
+      apb_read(SBT_REG_STATUS, status);
+      $display("AXI sink: STATUS 0x%0h, SINK_WPTR 0x%0h, SINK_IPTR 0x%0h, ERR_ADDR 0x%0h", status,
+               wptr, iptr, error_address);
+      $display("AXI sink: %0d bursts, %0d responses, %0d OKAY before the error, %0d errors,",
+               axi.aw_count, axi.responses, axi.ok_prefix, axi.errors_sent,
+               " %0d outstanding at most, %0d of %0d W cycles ready", axi.outstanding_high,
+               axi.w_transfers, axi.w_valid_cycles);
+
+      if (axi.errors_sent != 1) fail("the session did not see exactly one error response");
+      if (status[SBT_STATUS_ERR_LSB] !== 1'b1) fail("STATUS.ERR clear after SLVERR");
+      if (status[SBT_STATUS_WRAPPED_LSB] !== 1'b0 || status[SBT_STATUS_FULL_LSB] !== 1'b0)
+        fail("STATUS.WRAPPED or FULL set in a window that cannot fill");
+      if (error_address !== SINK_BASE + BURST_BYTES * error_burst)
+        fail("ERR_ADDR is not the address of the failing burst");
+      if (error_address !== axi.first_error_address)
+        fail("ERR_ADDR differs from the burst that the memory failed");
+      if (axi.ok_prefix != error_burst) fail("OKAY responses before the error not all counted");
+      if (wptr !== BURST_BYTES * error_burst)
+        fail("SINK_WPTR is not the offset of the failing burst");
+      if (iptr !== BURST_BYTES * axi.aw_count)
+        fail("SINK_IPTR is not the offset after the last burst");
+      if (axi.aw_count <= error_burst) fail("the failing burst was never issued");
+      $display("AXI sink: %0d bursts issued after the failing one",
+               axi.aw_count > error_burst ? axi.aw_count - error_burst - 1 : 0);
+      axi.check_quiet;
+
+      image_bytes = wptr - wptr % SEGMENT_BYTES;
+      if (image_bytes == 0) fail("no whole segment below SINK_WPTR");
+      unwritten = 0;
+      words_fd  = $fopen({out_dir, "window.txt"}, "w");
+      if (words_fd == 0) fail("cannot write window.txt");
+      for (offset = 0; offset < image_bytes; offset = offset + BEAT_BYTES) begin
+        if (!axi.beat_written(offset)) unwritten = unwritten + 1;
+        beat = axi.beat_at(offset);
+        $fwrite(words_fd, "%08h\n%08h\n%08h\n%08h\n", beat[31:0], beat[63:32], beat[95:64],
+                beat[127:96]);
+      end
+      $fclose(words_fd);
+      if (unwritten != 0) fail("beats below SINK_WPTR never written");
+    end
+  endtask
+
+  // RUN
   initial begin
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
     if (!$value$plusargs("sync_per=%d", sync_per)) fail("no +sync_per");
@@ -265,6 +390,8 @@ module tb_gls_fabric;
     if (!$value$plusargs("cfg_hart1=%h", cfg_hart1)) fail("no +cfg_hart1");
     if (!$value$plusargs("last_cycle0=%d", last_cycle0)) fail("no +last_cycle0");
     if (!$value$plusargs("last_cycle1=%d", last_cycle1)) fail("no +last_cycle1");
+    sink_axi = $test$plusargs("sink_axi");
+    if (sink_axi && !$value$plusargs("error_burst=%d", error_burst)) fail("no +error_burst");
     time_binary = time_base;
 
     // RESETS
@@ -304,7 +431,23 @@ module tb_gls_fabric;
     apb_write(SBT_REG_HART_CFG + SBT_REG_HART_CFG_STRIDE, cfg_hart1);
     apb_write(SBT_REG_SYNC_PER, sync_per);
     apb_write(SBT_REG_HART_EN, HART_EN_ALL);
-    apb_write(SBT_REG_CTRL, CTRL_EN);
+    if (sink_axi) begin
+      apb_write(SBT_REG_SINK_BASE_LO, SINK_BASE[31:0]);
+      apb_write(SBT_REG_SINK_BASE_HI, SINK_BASE[63:32]);
+      apb_write(SBT_REG_SINK_SIZE_LO, SINK_SIZE);
+      apb_write(SBT_REG_SINK_SIZE_HI, 0);
+      axi.open_window(SINK_BASE, SINK_SIZE);
+      axi.w_ready_percent = 70;
+      axi.aw_ready_percent = 80;
+      axi.min_latency = 100;
+      axi.max_latency = 400;
+      axi.error_burst = error_burst;
+      axi.error_code = 2'b10;
+      $display("AXI sink: burst %0d of the session will return SLVERR", error_burst);
+      apb_write(SBT_REG_CTRL, CTRL_EN | CTRL_SINK_AXI);
+    end else begin
+      apb_write(SBT_REG_CTRL, CTRL_EN);
+    end
     first_group = g_replay[0].replay.first_cycle;
     if (g_replay[1].replay.first_cycle < first_group) first_group = g_replay[1].replay.first_cycle;
     if (cycle + ENABLE_MARGIN >= first_group)
@@ -325,20 +468,9 @@ module tb_gls_fabric;
       fail("records file not driven to its end");
     errors = errors + g_replay[0].replay.errors + g_replay[1].replay.errors;
 
-    // BUFFER READBACK
-    apb_read(SBT_REG_SINK_WPTR_LO, wptr);
-    apb_read(SBT_REG_STATUS, status);
-    if (wptr % SEGMENT_BYTES != 0 || wptr == 0 || wptr > BUF_BYTES)
-      fail("SINK_WPTR is not a segment offset inside the buffer");
-    if (status[SBT_STATUS_WRAPPED_LSB] !== 1'b0 || status[SBT_STATUS_FULL_LSB] !== 1'b0)
-      fail("buffer wrapped or full");
-    words_fd = $fopen({out_dir, "window.txt"}, "w");
-    if (words_fd == 0) fail("cannot write window.txt");
-    for (offset = 0; offset < wptr && offset < BUF_BYTES; offset = offset + 4) begin
-      apb_read(WINDOW_BASE + offset, word);
-      $fwrite(words_fd, "%08h\n", word);
-    end
-    $fclose(words_fd);
+    if (sink_axi) read_axi_sink;
+    else read_buffer;
+    errors = errors + sbt_tb_pkg::error_count;
     $display("%0d and %0d groups driven, SINK_WPTR 0x%0h, %0d core cycles",
              g_replay[0].replay.groups_driven, g_replay[1].replay.groups_driven, wptr, cycle);
     if (errors == 0) $display("PASS: gate-level fabric simulation");
