@@ -91,7 +91,8 @@ gls-encoder-build: flow-home
 	flat) \
 	  test -s "$(GLS_ENCODER_NETLIST)" \
 	    || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }; \
-	  echo "gls-encoder: flat mode, encoder netlist $(GLS_ENCODER_NETLIST)"; \
+	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_BOTH),(set by GLS_ENCODER_MODE),(the routed netlists of both units are not committed))," \
+	    "encoder netlist $(GLS_ENCODER_NETLIST)"; \
 	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; rtl=;; \
 	units) \
 	  for source in $(GLS_FRONT_SOURCE) $(GLS_BACK_SOURCE); do \
