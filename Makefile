@@ -275,7 +275,8 @@ SYN_LOGS := $(SYN_DIR)/logs/asap7/sbt
 FLOW_CHECK = rm -f $(SYN_DIR)/$(1)_$(2).txt; \
   $(or $(3),$(FLOW_MAKE) SBT_UNIT=$(1)) SBT_STAGE=$(2) SBT_REPORT=$(abspath $(SYN_DIR)/$(1)_$(2).txt) \
   run RUN_SCRIPT=$(abspath syn/check.tcl) > $(SYN_DIR)/$(1)_$(2).log 2>&1; \
-  status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || { tail -20 $(SYN_DIR)/$(1)_$(2).log; status=1; }; \
+  status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || status=1; \
+  if [ $$status -ne 0 ]; then tail -20 $(SYN_DIR)/$(1)_$(2).log; fi; \
   exit $$status
 
 # Wall time and peak memory of each flow step, from the flow's own logs.
@@ -308,37 +309,75 @@ synth-%: flow-home
 	@$(call FLOW_TIMES,$*/1_*.log)
 	@$(call FLOW_CHECK,$*,synth)
 
-# The encoder's two layout units and the fabric side can each be laid out
-# alone, with the SDC's boundary delays.
+# LAYOUT UNITS
+# Each encoder unit is laid out once, from the config that the parent's
+# block rule reads and with the rule's own goal, so the same run is both
+# the unit's sign-off and the parent's block. The fabric side is laid out
+# alone from the main config.
 PNR_UNITS := enc_front enc_back fabric
+PNR_ALL_UNITS := $(PNR_UNITS) top2
+enc_front_BLOCK := sbt_frontend
+enc_back_BLOCK := sbt_enc_back
 
 # Both encoder layout units alone, with their boundary delays.
 synth-units: synth-enc_front synth-enc_back
 
-pnr-%: flow-home
-	$(FLOW_MAKE) SBT_UNIT=$*
-	$(call FLOW_CHECK,$*,final)
-
 # TWO-HART BUILD
 # make pnr lays out sbt_top at two harts with each hart's front end and
-# back end as hardened blocks. The parent's synthesis reads the blocks'
-# timing models, so the flow's block rule first lays out each block from
-# its own config and makes its abstract. The parent's config sits beside
-# the block configs because that is where the rule looks for them.
+# back end as hardened blocks. The parent's config sits beside the block
+# configs because that is where the flow's block rule looks for them.
 TOP2_CONFIG := syn/blocks/config.mk
 TOP2_BLOCKS := sbt_frontend sbt_enc_back
+TOP2_BLOCK_UNITS := enc_front enc_back
 TOP2_MAKE = $(call FLOW_MAKE_WITH,$(TOP2_CONFIG)) SBT_UNIT=top2
 BLOCK_MAKE = $(call FLOW_MAKE_WITH,syn/blocks/$(1)/config.mk)
+UNIT_MAKE = $(if $(filter top2,$(1)),$(TOP2_MAKE),$(if $($(1)_BLOCK),$(call \
+  BLOCK_MAKE,$($(1)_BLOCK)) generate_abstract,$(FLOW_MAKE) SBT_UNIT=$(1)))
+UNIT_CHECK_MAKE = $(filter-out generate_abstract,$(call UNIT_MAKE,$(1)))
 
+# A run records the hash of the tree it starts from, and marks it finished
+# once the flow is through, so a stopped run is never taken for a whole one.
+PNR_HASH = $(PYTHON) scripts/pnr_hash.py --work $(abspath $(SYN_DIR))
+PNR_STAGE = $(PYTHON) scripts/pnr_stage.py --work $(abspath $(SYN_DIR))
+FLOW_RUN = hash=$$($(PNR_HASH) $(1)) && $(PNR_STAGE) mark --hash $$hash started $(1) && \
+  $(call UNIT_MAKE,$(1)) && $(PNR_STAGE) mark --hash $$hash finished $(1)
+
+# A dry run must not restore abstracts into the build folder.
+PNR_DRY_RUN = $(if $(findstring n,$(firstword -$(MAKEFLAGS))),--dry-run)
+
+.PHONY: pnr-top2 pnr-link pnr-check pnr-save $(addprefix pnr-,$(PNR_ALL_UNITS)) \
+  $(addprefix pnr-layout-,$(PNR_ALL_UNITS))
+
+$(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
+	$(call FLOW_RUN,$*)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
+	@$(call FLOW_CHECK,$*,final,$(call UNIT_CHECK_MAKE,$*))
+
+# The sign-off check of one unit at one stage, also of a stopped run.
+pnr-check: flow-home
+	@test -n "$(filter $(UNIT),$(PNR_ALL_UNITS))" || \
+	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
+	@$(call FLOW_CHECK,$(UNIT),$(or $(STAGE),final),$(call UNIT_CHECK_MAKE,$(UNIT)))
+
+# Each block is taken from its committed abstract while the abstract's hash
+# matches the tree, and laid out again otherwise. A block's failed sign-off
+# does not stop the parent, but fails the target.
 pnr: pnr-top2
 
 pnr-top2: flow-home
-	$(TOP2_MAKE)
 	@status=0; \
-	for block in $(TOP2_BLOCKS); do \
-	  ($(call FLOW_CHECK,top2_$${block},final,$(call BLOCK_MAKE,$$block))) || status=1; \
+	for unit in $(TOP2_BLOCK_UNITS); do \
+	  $(PNR_STAGE) reuse $(PNR_DRY_RUN) $$unit; reuse=$$?; \
+	  if [ $$reuse -eq 2 ]; then \
+	    $(MAKE) --no-print-directory pnr-layout-$$unit || exit 1; \
+	    $(MAKE) --no-print-directory pnr-check UNIT=$$unit STAGE=final || status=1; \
+	  elif [ $$reuse -ne 0 ]; then \
+	    exit 1; \
+	  fi; \
 	done; \
-	($(call FLOW_CHECK,top2,final,$(TOP2_MAKE))) || status=1; \
+	$(MAKE) --no-print-directory pnr-layout-top2 || exit 1; \
+	$(MAKE) --no-print-directory pnr-check UNIT=top2 STAGE=final || status=1; \
 	exit $$status
 
 # A quicker check that the two-hart build links, without the blocks'
@@ -359,15 +398,22 @@ pnr-link: flow-home
 	$(TOP2_MAKE) $(LINK_VARIANT) floorplan
 
 # SIGN-OFF REPORTS
-# pnr-report prints the slack, size, DRC and run time table of the layout
-# units and fails on any unit that has not been laid out. gls runs the
-# synthesized netlists in Icarus (needs FLOW_HOME for the cell models).
-PNR_REPORT_UNITS ?= $(PNR_UNITS)
+# pnr-save copies what the report and the parent need out of the build
+# folder into syn/layout/UNIT, and a run that stopped early is saved at the
+# stage it reached (STAGE). pnr-report reads those sets, or the build
+# folder's results where they are newer. gls runs the synthesized netlists
+# in Icarus (needs FLOW_HOME for the cell models).
+PNR_REPORT_UNITS ?= $(PNR_ALL_UNITS)
 
 .PHONY: pnr-report
 
+pnr-save:
+	@test -n "$(filter $(UNIT),$(PNR_ALL_UNITS))" || \
+	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
+	$(PNR_STAGE) save --stage $(or $(STAGE),final) $(if $(TARGET),--target "$(TARGET)") $(UNIT)
+
 pnr-report:
-	$(PYTHON) scripts/pnr_report.py --work $(SYN_DIR) $(PNR_REPORT_UNITS)
+	$(PYTHON) scripts/pnr_report.py --work $(abspath $(SYN_DIR)) $(PNR_REPORT_UNITS)
 
 $(eval $(call fragment,dv/gls/gls.mk,gls))
 

@@ -1,26 +1,29 @@
 #!/usr/bin/env python3
 import argparse
+import datetime
 import json
 import os
 import re
 import sys
+import tempfile
+
+from pnr_hash import HashError, unit_hash
+from pnr_stage import LAYOUT, STAGE_METRICS, StageError, Unit, read_record, save
 
 CORNERS = ("WC", "BC")
-FINISH_METRICS = {
-    "setup_tns": "finish__timing__setup__tns",
-    "hold_tns": "finish__timing__hold__tns",
-    "instances": "finish__design__instance__count",
-    "macros": "finish__design__instance__count__macros",
-    "area": "finish__design__instance__area",
-    "utilization": "finish__design__instance__utilization",
-}
-DRC_METRIC = "detailedroute__route__drc_errors"
+METRIC_PREFIX = {"floorplan": "floorplan", "place": "detailedplace", "cts": "cts",
+                 "grt": "globalroute", "final": "finish"}
+GRAY_BUSES = {"FIFO write pointer": "wr_ptr", "FIFO read pointer": "rd_ptr",
+              "overflow count": "ovf", "trigger rings": "trig", "timestamp": "time",
+              "overflow count port": "ovf_port"}
 
-# Lines of the sign-off text that syn/check.tcl writes after make pnr-UNIT
-SLACK_LINE = re.compile(r"^(\S+)\s+(\d+) ps\s+(\S+)\s+(max|min)\s+worst slack\s+(-?\d+(?:\.\d+)?) ps$")
-UNCONSTRAINED_LINE = re.compile(r"^(\S+)\s+(\S+)\s+(max|min)\s+no constrained path$")
-ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
-STEP_LOG = re.compile(r"^\d_\d*_?[\w.]*\.log$")
+# Lines of the sign-off text of syn/check.tcl
+WORST = re.compile(r"^(\S+)\s+(\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s+(-?\d+\.\d) ps$")
+UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$")
+TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
+GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps|(WC|BC)\s+no constrained "
+                  r"path|missing)$")
+STEP = re.compile(r"^(\S+)\s+(?:(\d+\.\d) s\s+(\d+) MB|unfinished|no time)$")
 
 
 class ReportError(Exception):
@@ -28,146 +31,183 @@ class ReportError(Exception):
 
 
 def read_json(path):
-    if not os.path.isfile(path):
-        raise ReportError(f"missing {path}")
     try:
         with open(path) as handle:
             return json.load(handle)
-    except json.JSONDecodeError as error:
+    except (OSError, json.JSONDecodeError) as error:
         raise ReportError(f"{path}: {error}") from None
 
 
-def metric(metrics, key, path):
-    if key not in metrics:
-        raise ReportError(f"{path}: no {key}")
-    value = metrics[key]
+def number(metrics, key, path):
+    value = metrics.get(key)
     if isinstance(value, bool) or not isinstance(value, (int, float)):
-        raise ReportError(f"{path}: {key} is {value!r}, not a number")
+        raise ReportError(f"{path}: no number {key}")
     return value
 
 
-# SLACK PER CORNER
-def corner_slacks(path):
-    """Worst setup and hold slack per corner over every clock group."""
-    if not os.path.isfile(path):
-        raise ReportError(f"missing sign-off text {path}")
-    worst = {}
+# SIGN-OFF TEXT
+def read_signoff(path):
+    worst, total, gray, routed = {}, {}, {}, None
+    section = "slack"
     with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            slack = SLACK_LINE.match(line)
-            unconstrained = UNCONSTRAINED_LINE.match(line)
-            if slack:
-                group, _, corner, delay, value = slack.groups()
-                if corner not in CORNERS:
-                    raise ReportError(f"{path}:{number}: unknown corner {corner}")
-                key = (delay, corner)
-                worst[key] = min(worst.get(key, float(value)), float(value))
-            elif unconstrained:
-                if unconstrained.group(1) != "asynchronous":
-                    raise ReportError(f"{path}:{number}: clock group {unconstrained.group(1)} "
-                                      "has no constrained path")
-            elif "slack" in line or "constrained" in line:
-                raise ReportError(f"{path}:{number}: cannot parse: {line}")
+        lines = handle.read().splitlines()
+    for number_, line in enumerate(lines[2:], 3):
+        if line == "gray bus maximum delays":
+            section = "gray"
+        elif section == "gray" and line.startswith("  "):
+            match = GRAY.match(line)
+            if not match or match.group(1) not in GRAY_BUSES:
+                raise ReportError(f"{path}:{number_}: cannot parse: {line}")
+            bus = GRAY_BUSES[match.group(1)]
+            value = float(match.group(3)) if match.group(3) else None
+            if value is None or gray.get(bus, 0.0) is None:
+                gray[bus] = None
+            else:
+                gray[bus] = min(gray.get(bus, value), value)
+        elif WORST.match(line):
+            _, _, corner, delay, value = WORST.match(line).groups()
+            worst[(delay, corner)] = min(worst.get((delay, corner), float(value)), float(value))
+        elif TOTAL.match(line):
+            corner, delay, value = TOTAL.match(line).groups()
+            total[(delay, corner)] = float(value)
+        elif UNCONSTRAINED.match(line) and UNCONSTRAINED.match(line).group(1) != "asynchronous":
+            raise ReportError(f"{path}:{number_}: {line}")
+        elif line in ("every net routed", "unrouted nets", "not routed at this stage, so no router "
+                      "DRC or routing check"):
+            routed = line
+        elif "slack" in line or "constrained" in line:
+            raise ReportError(f"{path}:{number_}: cannot parse: {line}")
     for delay in ("max", "min"):
         for corner in CORNERS:
-            if (delay, corner) not in worst:
-                raise ReportError(f"{path}: no {delay} slack at {corner}")
-    return worst
+            for table, what in ((worst, "worst"), (total, "total negative")):
+                if (delay, corner) not in table:
+                    raise ReportError(f"{path}: no {what} {delay} slack at {corner}")
+    if routed is None:
+        raise ReportError(f"{path}: no routing section")
+    return worst, total, gray, routed
 
 
-# RUN TIME
-def run_seconds(log_dir):
-    total = 0.0
-    steps = 0
-    for name in sorted(os.listdir(log_dir)):
-        if name.endswith(".tmp.log"):
-            raise ReportError(f"{log_dir}/{name}: step still running or stopped")
-        if not STEP_LOG.match(name):
-            continue
-        with open(os.path.join(log_dir, name), errors="replace") as handle:
-            lines = [line for line in handle if line.startswith("Elapsed time:")]
-        if not lines:
-            continue
-        match = ELAPSED_LINE.match(lines[-1])
-        if not match:
-            raise ReportError(f"{log_dir}/{name}: cannot parse: {lines[-1].strip()}")
-        hours, minutes, seconds = match.groups()
-        total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
-        steps += 1
-    if steps == 0:
-        raise ReportError(f"{log_dir}: no step log with an elapsed time")
-    return total
+# ONE SAVED SET
+def read_set(folder, record):
+    stage = record["stage"]
+    metrics_path = os.path.join(folder, "metrics", STAGE_METRICS[stage])
+    metrics = read_json(metrics_path)
+    prefix = METRIC_PREFIX[stage] + "__design__instance__"
+    row = {key: number(metrics, prefix + name, metrics_path) for key, name in (
+        ("cells", "count__stdcell"), ("macros", "count__macros"), ("area", "area"),
+        ("utilization", "utilization"))}
+    row["worst"], row["total"], row["gray"], row["routed"] = read_signoff(
+        os.path.join(folder, "signoff.txt"))
 
+    row["drc"] = None
+    if stage == "final":
+        route_path = os.path.join(folder, "metrics", "5_2_route.json")
+        count = number(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+        with open(os.path.join(folder, "5_route_drc.rpt"), errors="replace") as handle:
+            listed = sum(1 for line in handle if line.lstrip().startswith("violation type:"))
+        if listed != count:
+            raise ReportError(f"{folder}: DRC report lists {listed}, route metrics count {count}")
+        row["drc"] = int(count)
 
-# ROUTER DRC
-def drc_count(route_json, drc_report):
-    metrics = read_json(route_json)
-    count = metric(metrics, DRC_METRIC, route_json)
-    if not os.path.isfile(drc_report):
-        raise ReportError(f"missing {drc_report}")
-    with open(drc_report, errors="replace") as handle:
-        listed = sum(1 for line in handle if line.lstrip().startswith("violation type:"))
-    if listed != count:
-        raise ReportError(f"{drc_report} lists {listed} violations, {route_json} counts {count}")
-    return int(count)
-
-
-def unit_row(work, platform, design, unit):
-    log_dir = os.path.join(work, "logs", platform, design, unit)
-    report_dir = os.path.join(work, "reports", platform, design, unit)
-    finish_json = os.path.join(log_dir, "6_report.json")
-    if not os.path.isdir(log_dir):
-        return "not run"
-    if not os.path.isfile(finish_json):
-        steps = sorted(name[:-len(".log")] for name in os.listdir(log_dir)
-                       if STEP_LOG.match(name) or name.endswith(".tmp.log"))
-        return f"not finished, last step {steps[-1] if steps else 'none'}"
-    metrics = read_json(finish_json)
-    row = {key: metric(metrics, name, finish_json) for key, name in FINISH_METRICS.items()}
-    row["slack"] = corner_slacks(os.path.join(work, f"{unit}_final.txt"))
-    row["drc"] = drc_count(os.path.join(log_dir, "5_2_route.json"),
-                           os.path.join(report_dir, "5_route_drc.rpt"))
-    row["seconds"] = run_seconds(log_dir)
+    seconds, peak, unfinished = 0.0, 0, []
+    with open(os.path.join(folder, "steps.txt")) as handle:
+        for line in handle.read().splitlines()[2:]:
+            match = STEP.match(line)
+            if not match:
+                raise ReportError(f"{folder}/steps.txt: cannot parse: {line}")
+            if match.group(2):
+                seconds += float(match.group(2))
+                peak = max(peak, int(match.group(3)))
+            elif line.endswith("unfinished"):
+                unfinished.append(match.group(1))
+    row["seconds"], row["peak"], row["unfinished"] = seconds, peak, unfinished
     return row
+
+
+# SOURCE OF EACH ROW
+def unit_row(name, work, scratch):
+    """The committed set, or the build folder's results where its sign-off
+    text is newer than the set."""
+    folder = os.path.join(LAYOUT, name)
+    record = read_record(folder)
+    build_text = os.path.join(work, f"{name}_final.txt")
+    if os.path.isfile(build_text):
+        built = datetime.datetime.fromtimestamp(os.path.getmtime(build_text), datetime.timezone.utc)
+        saved = None if record is None else datetime.datetime.strptime(
+            record["date"], "%Y-%m-%dT%H:%M:%SZ").replace(tzinfo=datetime.timezone.utc)
+        if saved is None or built > saved:
+            folder = os.path.join(scratch, name)
+            save(name, "final", work, folder, strict=False)
+            record = dict(read_record(folder), source="build folder")
+    if record is None:
+        raise ReportError(f"no saved set in syn/layout/{name} and no final sign-off text in the "
+                          "build folder")
+    record.setdefault("source", "saved")
+    return record, read_set(folder, record)
+
+
+def slack_pair(row, delay, corner):
+    return f"{row['worst'][(delay, corner)]:.1f}/{row['total'][(delay, corner)]:.1f}"
 
 
 def main():
     parser = argparse.ArgumentParser(description="Sign-off table of the layout units.")
     parser.add_argument("--work", required=True, help="flow work folder (WORK_HOME)")
-    parser.add_argument("--platform", default="asap7")
-    parser.add_argument("--design", default="sbt", help="design nickname")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    work = os.path.abspath(args.work)
 
-    header = ("unit", "setup WC", "setup BC", "hold WC", "hold BC", "setup TNS", "hold TNS",
-              "instances", "macros", "area um2", "util %", "DRC", "run time")
-    print("slacks in ps, worst per corner over all clock groups, TNS over both corners")
-    print("%-10s %9s %9s %9s %9s %10s %10s %10s %6s %10s %6s %5s %9s" % header)
-    status = 0
-    for unit in args.units:
-        try:
-            row = unit_row(args.work, args.platform, args.design, unit)
-        except ReportError as error:
-            print(f"{unit:<10} FAIL: {error}")
-            status = 2
-            continue
-        if isinstance(row, str):
-            print(f"{unit:<10} {row}")
-            status = max(status, 1)
-            continue
-        slack = row["slack"]
-        seconds = int(row["seconds"])
-        print("%-10s %9.1f %9.1f %9.1f %9.1f %10.1f %10.1f %10d %6d %10.1f %6.1f %5d %3d:%02d:%02d" % (
-            unit, slack[("max", "WC")], slack[("max", "BC")], slack[("min", "WC")],
-            slack[("min", "BC")], row["setup_tns"], row["hold_tns"], row["instances"],
-            row["macros"], row["area"], 100 * row["utilization"], row["drc"], seconds // 3600,
-            seconds // 60 % 60, seconds % 60))
-        unmet = [name for name, value in (("negative slack", min(slack.values()) < 0),
-                                          ("router DRC violations", row["drc"] > 0)) if value]
-        if unmet:
-            print(f"{unit:<10} sign-off not met: {', '.join(unmet)}")
-            status = max(status, 1)
+    header = ["unit", "nickname", "stage", "setup WC", "setup BC", "hold WC", "hold BC",
+              "gray bus max delay", "cells", "macros", "area um2", "util %", "DRC", "run time",
+              "peak MB", "hash", "source"]
+    table, notes, status = [header], [], 0
+    with tempfile.TemporaryDirectory() as scratch:
+        for name in args.units:
+            try:
+                record, row = unit_row(name, work, scratch)
+                tree = unit_hash(name, work)
+            except (ReportError, StageError, HashError, OSError, KeyError, ValueError) as error:
+                notes.append(f"{name}: FAIL, {error}")
+                status = 2
+                continue
+            gray = " ".join(f"{bus}={'missing' if value is None else f'{value:.1f}'}"
+                            for bus, value in sorted(row["gray"].items()))
+            seconds = int(row["seconds"])
+            table.append([
+                name, record.get("nickname", "?"), record["stage"],
+                slack_pair(row, "max", "WC"), slack_pair(row, "max", "BC"),
+                slack_pair(row, "min", "WC"), slack_pair(row, "min", "BC"), gray or "-",
+                str(row["cells"]), str(row["macros"]), f"{row['area']:.1f}",
+                f"{100 * row['utilization']:.1f}", "-" if row["drc"] is None else str(row["drc"]),
+                f"{seconds // 3600}:{seconds // 60 % 60:02d}:{seconds % 60:02d}", str(row["peak"]),
+                record["hash"] + ("" if record["hash"] == tree else " stale"), record["source"]])
+            unmet = []
+            if min(row["worst"].values()) < 0:
+                unmet.append("negative slack")
+            if any(value is None or value < 0 for value in row["gray"].values()):
+                unmet.append("a gray bus check missing or negative")
+            if row["drc"]:
+                unmet.append(f"{row['drc']} router DRC violations")
+            if record["stage"] != "final" or row["routed"] != "every net routed":
+                unmet.append(f"stopped at {record['stage']}, {row['routed']}")
+            if row["unfinished"]:
+                unmet.append(f"unfinished step {' '.join(row['unfinished'])}")
+            if record["hash"] != tree:
+                unmet.append(f"stale, the tree's hash is {tree}")
+            if unmet:
+                notes.append(f"{name}: sign-off not met, {'; '.join(unmet)}")
+                status = max(status, 1)
+            empty = record.get("empty block cells", "none")
+            if empty != "none":
+                notes.append(f"{name}: the GDS leaves the cells of {empty} empty, because only "
+                             "their abstracts were in the build folder")
+
+    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
+    print("slacks in ps as worst/total negative, gray bus slacks worst over both corners")
+    for line in table:
+        print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
+    for note in notes:
+        print(note)
     return status
 
 

@@ -2,22 +2,48 @@ set check_start [clock seconds]
 source $::env(SCRIPTS_DIR)/load.tcl
 
 # STAGE
-# Resets are not buffered before placement, so after synthesis only the
-# clock path groups count and recovery and removal wait for the layout.
+# Resets are not buffered before placement, so until then only the clock
+# path groups count and recovery and removal wait for the layout. A stage
+# before routing is timed with parasitics estimated from the placement, so
+# that a stopped run still gets a report.
 set stage $::env(SBT_STAGE)
+set stems {synth 1_synth floorplan 2_floorplan place 3_place cts 4_cts grt 5_1_grt final 6_final}
+if {![dict exists $stems $stage]} {
+  puts "unknown stage $stage, expected one of [dict keys $stems]"
+  exit 1
+}
+set stem [dict get $stems $stage]
+set order [lsearch [dict keys $stems] $stage]
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
-  set groups {clk_core clk_fabric}
 } else {
-  load_design 6_final.odb 6_final.sdc
-  set_propagated_clock [all_clocks]
+  set sdc_file [lindex [find_sdc_file $stem.odb] 1]
+  if {$sdc_file eq ""} {
+    puts "no SDC file for $stem.odb"
+    exit 1
+  }
+  load_design $stem.odb [file tail $sdc_file]
+}
+set parasitics "no parasitics"
+if {$stage eq "final"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
-  set groups {clk_core clk_fabric asynchronous}
+  set parasitics "extracted parasitics"
+} elseif {$order >= 2} {
+  estimate_parasitics -placement
+  set parasitics "parasitics estimated from placement"
+}
+if {$order >= 3} {
+  set_propagated_clock [all_clocks]
+}
+set groups {clk_core clk_fabric}
+if {$order >= 2} {
+  lappend groups asynchronous
 }
 
 set report [open $::env(SBT_REPORT) w]
 set block [ord::get_db_block]
-puts $report "$::env(DESIGN_NAME) after $stage, [llength [$block getInsts]] instances, timed as one netlist"
+puts $report "$::env(DESIGN_NAME) after $stage, [llength [$block getInsts]] instances,\
+  timed as one netlist with $parasitics"
 set failed 0
 
 # UNIT SIZES
@@ -218,8 +244,12 @@ proc report_slack {report groups endpoints} {
           continue
         }
         set slack [get_property [lindex $paths 0] slack]
-        set period [get_property [get_clocks $group] period]
-        puts $report [format "%-12s %6.0f ps  %-3s %-3s worst slack %8.1f ps" $group $period \
+        # Recovery and removal checks have no clock of their own.
+        set period "-"
+        if {$group ne "asynchronous"} {
+          set period [format %.0f [get_property [get_clocks $group] period]]
+        }
+        puts $report [format "%-12s %6s ps  %-3s %-3s worst slack %8.1f ps" $group $period \
           $corner $delay $slack]
         if {$slack < 0} {
           set failed 1
@@ -239,6 +269,17 @@ if {$stage eq "synth" && $kept} {
   report_slack $report $groups {}
 } elseif {[report_slack $report $groups {}]} {
   set failed 1
+}
+
+# Total negative slack per corner over every path group. Before placement
+# it would count the unbuffered reset paths, so it starts there.
+if {$order >= 2} {
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      puts $report [format "total negative slack %-3s %-3s %10.1f ps" $corner $delay \
+        [total_negative_slack -corner $corner -$delay]]
+    }
+  }
 }
 
 # OUTSIDE THE ENCODERS
@@ -331,13 +372,15 @@ foreach {label cell_pattern port_pattern required} $crossings {
 }
 
 # ROUTING
-if {$stage ne "synth"} {
+if {$stage ne "final"} {
+  puts $report "not routed at this stage, so no router DRC or routing check"
+} else {
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {![file exists $drc_file]} {
     puts $report "no router DRC report"
     set failed 1
   } elseif {[file size $drc_file] > 0} {
-    puts $report "router DRC violations, see $drc_file"
+    puts $report "router DRC violations, see [file tail $drc_file]"
     set failed 1
   } else {
     puts $report "router DRC report empty"
