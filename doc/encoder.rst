@@ -459,3 +459,105 @@ slack or a unit over budget.
 Before placement only the clock path groups are checked. The reset
 synchronizers drive every encoder flop without buffers at this stage, so
 the recovery and removal paths are left to the layout.
+
+Layout
+------
+
+The two encoder units are laid out as hardened blocks, and the two-hart
+build places two of each under ``sbt_top`` beside the fabric side. One
+unit's layout takes hours and the build folder is not part of the
+repository, so we lay the build out in steps and keep what each step hands
+on in ``syn/layout/``.
+
+* ``make pnr-enc_front`` and ``make pnr-enc_back`` lay out one encoder unit
+  from the block config that the parent's block rule reads, with the rule's
+  own goal (``generate_abstract``). That single run is the unit's sign-off
+  and also the block that the parent uses.
+* ``make pnr-fabric`` lays out the fabric side alone from the main config.
+* ``make pnr`` takes or lays out each block, then lays out the parent and
+  runs the sign-off check of each unit that it laid out.
+
+Saved results
+~~~~~~~~~~~~~
+
+``make pnr-save UNIT=name`` copies a run's results out of the build folder
+into ``syn/layout/name/``. The set contains what the report and the parent
+read, and no GDS:
+
+======================  ================================================
+file                    contents
+======================  ================================================
+``run.txt``             make target, stage, date, input hash and commit
+``inputs.txt``          every file that the hash covers, with its SHA-256
+``metrics/``            the flow's metrics of every step, the finish
+                        step's ``6_report.json`` among them
+``signoff.txt``         the sign-off text of ``syn/check.tcl``
+``steps.txt``           wall time and peak memory of every step
+``5_route_drc.rpt``     the detailed router's DRC report
+``6_final.v.gz``        the routed netlist
+``DESIGN.lef``          the block's abstract (hardened blocks only)
+``DESIGN_WC.lib``,      the block's timing models at the slow, fast and
+``_BC.lib``,            typical corners (hardened blocks only), gzipped
+``_typ.lib``            when larger than 1 MB
+======================  ================================================
+
+A run that stopped before the end can be saved at the last stage it
+finished (``STAGE=floorplan``, ``place``, ``cts`` or ``grt``), after its
+check has been run at that stage with ``make pnr-check UNIT=name
+STAGE=stage``. Such a check uses parasitics estimated from the placement,
+and the set has no DRC report, netlist or abstract.
+
+Input hash
+~~~~~~~~~~
+
+``scripts/pnr_hash.py`` hashes exactly what a unit's layout reads:
+
+* the RTL file of every module in the unit's hierarchy, which slang
+  elaborates as the flow's synthesis does, with the blocks and RAM macros
+  as blackboxes (each module is in a file named after it);
+* every include file;
+* the SDC, and every makefile, script and file list that the unit's config
+  reads;
+* for the parent, the hash of each of its blocks.
+
+Each layout target records the hash of the tree when its run starts, and
+marks it finished when the flow is through. ``make pnr-save`` refuses a
+run whose recorded hash no longer matches the tree. A run started outside
+these targets records nothing, so it is hashed when it is saved, and
+``run.txt`` says so. Note that the hash does not cover the flow, the tools
+or the platform files.
+
+Block reuse
+~~~~~~~~~~~
+
+For each block, ``make pnr`` prints which of these it does:
+
+* it uses the block as it is when the build folder holds a finished layout
+  or a restored abstract of the tree's hash;
+* it copies the saved abstract into the build folder, where the parent's
+  block rule looks for it, when the saved set is final and its hash matches
+  the tree, so the rule does not run;
+* otherwise it lays the block out again and runs its check.
+
+A restored block has no GDS in the build folder. The parent's config then
+leaves the block's GDS out of the merge and lets its cell stay empty
+(``GDS_ALLOW_EMPTY``), and the parent's saved set names the empty cells.
+Any older GDS of that block is removed when the abstract is restored,
+because it would not match the LEF. The block's slacks and DRC count come
+from its own saved set.
+
+Report
+~~~~~~
+
+``make pnr-report`` prints one table with a row for each unit: the front
+end and the back end under their block nicknames, the fabric side alone
+and the two-hart parent. A row comes from the saved set, or from the build
+folder where that unit's final sign-off text is newer than the set. It
+gives the worst and total negative setup and hold slack at each corner,
+the worst slack of each gray bus's maximum delay check, cells, macros,
+area, utilization, the DRC count, run time and peak memory, the stage
+reached and the hash. A row whose hash differs from the tree is marked
+stale. The report prints every row it can read and fails on a missing
+unit, file or section, or on a line it cannot parse. A stale row, a stage
+short of final, negative slack or a DRC violation is listed under the
+table as sign-off not met.
