@@ -360,7 +360,7 @@ pnr-check: flow-home
 	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
 	@$(call FLOW_CHECK,$(UNIT),$(or $(STAGE),final),$(call UNIT_CHECK_MAKE,$(UNIT)))
 
-# Each block is taken from its committed abstract while the abstract's hash
+# Each block is taken from its saved abstract while the abstract's hash
 # matches the tree, and laid out again otherwise. A block's failed sign-off
 # does not stop the parent, but fails the target.
 pnr: pnr-top2

@@ -502,7 +502,7 @@ file                    contents
 ======================  ================================================
 
 A run that stopped before the end can be saved at the last stage it
-finished (``STAGE=floorplan``, ``place``, ``cts`` or ``grt``), after its
+finished (``STAGE=place``, ``cts`` or ``grt``), after its
 check has been run at that stage with ``make pnr-check UNIT=name
 STAGE=stage``. Such a check uses parasitics estimated from the placement,
 and the set has no DRC report, netlist or abstract.

@@ -11,7 +11,7 @@ from pnr_hash import HashError, unit_hash
 from pnr_stage import LAYOUT, STAGE_METRICS, StageError, Unit, read_record, save
 
 CORNERS = ("WC", "BC")
-METRIC_PREFIX = {"floorplan": "floorplan", "place": "detailedplace", "cts": "cts",
+METRIC_PREFIX = {"place": "detailedplace", "cts": "cts",
                  "grt": "globalroute", "final": "finish"}
 GRAY_BUSES = {"FIFO write pointer": "wr_ptr", "FIFO read pointer": "rd_ptr",
               "overflow count": "ovf", "trigger rings": "trig", "timestamp": "time",
