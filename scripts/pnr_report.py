@@ -8,7 +8,7 @@ import sys
 import tempfile
 
 from pnr_hash import HashError, unit_hash
-from pnr_stage import LAYOUT, STAGE_METRICS, StageError, Unit, read_record, save
+from pnr_stage import LAYOUT, STAGE_METRICS, StageError, read_record, save
 
 CORNERS = ("WC", "BC")
 METRIC_PREFIX = {"place": "detailedplace", "cts": "cts",
@@ -21,8 +21,8 @@ GRAY_BUSES = {"FIFO write pointer": "wr_ptr", "FIFO read pointer": "rd_ptr",
 WORST = re.compile(r"^(\S+)\s+(\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s+(-?\d+\.\d) ps$")
 UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$")
 TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
-GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps|(WC|BC)\s+no constrained "
-                  r"path|missing)$")
+GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps"
+                  r"|(WC|BC)\s+no constrained path|missing)$")
 STEP = re.compile(r"^(\S+)\s+(?:(\d+\.\d) s\s+(\d+) MB|unfinished|no time)$")
 
 

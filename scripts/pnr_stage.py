@@ -23,7 +23,7 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
                      r"Peak memory: (\d+)KB\.$")
 STEP_LOG = re.compile(r"^\d_\w+\.log$|^generate_abstract\.log$")
 EMPTY_CELL = re.compile(r"LEF Cell '(\S+)' ignored\. Matches GDS_ALLOW_EMPTY")
-SQUEEZE_BYTES = 1 << 20
+GZIP_ABOVE_BYTES = 1 << 20
 
 
 class StageError(Exception):
@@ -39,10 +39,11 @@ class Unit:
         variables = config_variables(config, arguments, work)
         self.design = variables["DESIGN_NAME"][0]
         self.nickname = variables["DESIGN_NICKNAME"][0]
-        place = os.path.join(variables["PLATFORM"][0], self.nickname, variables["FLOW_VARIANT"][0])
-        self.results = os.path.join(work, "results", place)
-        self.logs = os.path.join(work, "logs", place)
-        self.reports = os.path.join(work, "reports", place)
+        variant = variables["FLOW_VARIANT"][0]
+        subpath = os.path.join(variables["PLATFORM"][0], self.nickname, variant)
+        self.results = os.path.join(work, "results", subpath)
+        self.logs = os.path.join(work, "logs", subpath)
+        self.reports = os.path.join(work, "reports", subpath)
         self.stamp = os.path.join(self.results, "pnr_hash.txt")
         parent, parent_arguments = UNITS["top2"]
         blocks = config_variables(parent, parent_arguments, work).get("BLOCKS", [])
@@ -65,7 +66,7 @@ class Unit:
         return words
 
 
-def copy_out(source, folder, header=None, squeeze=False):
+def copy_out(source, folder, header=None, compress=False):
     """Copy one file into a set, gzipped when asked or when large, with a
     generated-file line where the format has comments."""
     name = os.path.basename(source)
@@ -73,7 +74,7 @@ def copy_out(source, folder, header=None, squeeze=False):
         data = handle.read()
     if header:
         data = header.encode() + b"\n" + data
-    if squeeze or len(data) > SQUEEZE_BYTES:
+    if compress or len(data) > GZIP_ABOVE_BYTES:
         with gzip.GzipFile(os.path.join(folder, name + ".gz"), "wb", mtime=0) as handle:
             handle.write(data)
     else:
@@ -160,7 +161,7 @@ def save(name, stage, work, folder, target=None, strict=True):
     empty = []
     if stage == "final":
         shutil.copy(drc, folder)
-        copy_out(netlist, folder, comment_for(netlist), squeeze=True)
+        copy_out(netlist, folder, comment_for(netlist), compress=True)
         for path in abstract:
             copy_out(path, folder, comment_for(path))
         if name == "top2":
