@@ -82,6 +82,8 @@ def read_signoff(path):
             for table, what in ((worst, "worst"), (total, "total negative")):
                 if (delay, corner) not in table:
                     raise ReportError(f"{path}: no {what} {delay} slack at {corner}")
+    if section != "gray":
+        raise ReportError(f"{path}: no gray bus section")
     if routed is None:
         raise ReportError(f"{path}: no routing section")
     return worst, total, gray, routed
