@@ -492,6 +492,8 @@ file                    contents
 ``metrics/``            the flow's metrics of every step, the finish
                         step's ``6_report.json`` among them
 ``signoff.txt``         the sign-off text of ``syn/check.tcl``
+``reports/``            the flow's stage reports and, after global
+                        routing, its congestion map
 ``steps.txt``           wall time and peak memory of every step
 ``5_route_drc.rpt``     the detailed router's DRC report
 ``6_final.v.gz``        the routed netlist

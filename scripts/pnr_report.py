@@ -23,7 +23,7 @@ UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$
 TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
 GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps"
                   r"|(WC|BC)\s+no constrained path|missing)$")
-STEP = re.compile(r"^(\S+)\s+(?:(\d+\.\d) s\s+(\d+) MB|unfinished|no time)$")
+STEP = re.compile(r"^(\S+)\s+(?:(\d+\.\d) s\s+(\d+) MB( failed)?|unfinished|no time)$")
 
 
 class ReportError(Exception):
@@ -111,7 +111,7 @@ def read_set(folder, record):
             raise ReportError(f"{folder}: DRC report lists {listed}, route metrics count {count}")
         row["drc"] = int(count)
 
-    seconds, peak, unfinished = 0.0, 0, []
+    seconds, peak, unfinished, failed = 0.0, 0, [], []
     with open(os.path.join(folder, "steps.txt")) as handle:
         for line in handle.read().splitlines()[2:]:
             match = STEP.match(line)
@@ -120,9 +120,12 @@ def read_set(folder, record):
             if match.group(2):
                 seconds += float(match.group(2))
                 peak = max(peak, int(match.group(3)))
+                if match.group(4):
+                    failed.append(match.group(1))
             elif line.endswith("unfinished"):
                 unfinished.append(match.group(1))
-    row["seconds"], row["peak"], row["unfinished"] = seconds, peak, unfinished
+    row["seconds"], row["peak"] = seconds, peak
+    row["unfinished"], row["failed"] = unfinished, failed
     return row
 
 
@@ -194,6 +197,8 @@ def main():
                 unmet.append(f"stopped at {record['stage']}, {row['routed']}")
             if row["unfinished"]:
                 unmet.append(f"unfinished step {' '.join(row['unfinished'])}")
+            if row["failed"]:
+                unmet.append(f"failed step {' '.join(row['failed'])}")
             if record["hash"] != tree:
                 unmet.append(f"stale, the tree's hash is {tree}")
             if unmet:

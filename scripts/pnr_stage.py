@@ -98,7 +98,9 @@ def step_times(logs):
         if not STEP_LOG.match(name):
             continue
         with open(path, errors="replace") as handle:
-            elapsed = [line.strip() for line in handle if line.startswith("Elapsed time:")]
+            text = handle.read()
+        elapsed = [line for line in text.splitlines() if line.startswith("Elapsed time:")]
+        failed = "Command exited with non-zero status" in text
         if not elapsed:
             lines.append(f"{name[:-len('.log')]:<28} no time")
             continue
@@ -107,7 +109,8 @@ def step_times(logs):
             raise StageError(f"{path}: cannot parse: {elapsed[-1]}")
         hours, minutes, seconds, peak = match.groups()
         total = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
-        lines.append(f"{name[:-len('.log')]:<28} {total:10.1f} s {int(peak) // 1024:8d} MB")
+        lines.append(f"{name[:-len('.log')]:<28} {total:10.1f} s {int(peak) // 1024:8d} MB"
+                     + (" failed" if failed else ""))
     if not lines:
         raise StageError(f"no step log in {logs}")
     return lines
@@ -148,6 +151,14 @@ def save(name, stage, work, folder, target=None, strict=True):
     os.makedirs(os.path.join(folder, "metrics"))
     for path in sorted(glob.glob(os.path.join(unit.logs, "*.json"))):
         shutil.copy(path, os.path.join(folder, "metrics"))
+
+    # The flow's own stage reports, without the router's per-iteration
+    # congestion maps, which repeat the last one. The DRC report is kept
+    # apart below.
+    os.makedirs(os.path.join(folder, "reports"))
+    for path in sorted(glob.glob(os.path.join(unit.reports, "*.rpt"))):
+        if not re.match(r"congestion-\d+\.rpt$|5_route_drc\.rpt$", os.path.basename(path)):
+            copy_out(path, os.path.join(folder, "reports"))
     with open(signoff) as handle:
         text = handle.read()
     with open(os.path.join(folder, "signoff.txt"), "w") as handle:
