@@ -145,6 +145,24 @@ module tb_enc;
     end
   end
 
+  // IDLE AFTER A DISABLE
+  // From the fifth cycle of a disable, a high enc_idle means that the STOP
+  // and its padding are already in the FIFO, so no word may follow it until
+  // the hart is enabled again.
+  int disabled_cycles;
+  bit idle_seen;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n !== 1'b1 || fabric_reset !== 1'b0 || hart_enable !== 1'b0) begin
+      disabled_cycles = 0;
+      idle_seen = 1'b0;
+    end else begin
+      if (idle_seen && fifo_wr_valid === 1'b1) fail("FIFO write after enc_idle rose with the hart disabled");
+      if (disabled_cycles < 4) disabled_cycles++;
+      else if (enc_idle === 1'b1) idle_seen = 1'b1;
+    end
+  end
+
   // TEST STATE
   core_model core;
   rand_source rng;

@@ -10,7 +10,16 @@ module tb_sbt_regs;
   localparam logic [16:0] REG_ID = 17'h000;
   localparam logic [16:0] REG_CTRL = 17'h004;
   localparam logic [16:0] REG_HART_EN = 17'h00c;
+  localparam logic [16:0] REG_SYNC_PER = 17'h010;
+  localparam logic [16:0] REG_STALL_LIMIT = 17'h014;
+  localparam logic [16:0] REG_OVF_SPACE = 17'h018;
+  localparam logic [16:0] REG_FUNNEL_WEIGHT = 17'h01c;
+  localparam logic [16:0] REG_SINK_BASE_LO = 17'h020;
+  localparam logic [16:0] REG_SINK_BASE_HI = 17'h024;
+  localparam logic [16:0] REG_SINK_SIZE_LO = 17'h028;
+  localparam logic [16:0] REG_SINK_SIZE_HI = 17'h02c;
   localparam logic [16:0] REG_TRIG_STATUS = 17'h048;
+  localparam logic [16:0] WINDOW = 17'h10000;
   localparam logic [16:0] REG_HART_CFG = 17'h100;
   localparam logic [16:0] REG_CMP = 17'h200;
   localparam int CMP_STRIDE = 64;
@@ -315,6 +324,7 @@ module tb_sbt_regs;
   // TESTS
   task automatic test_reset_values();
     read_check(REG_ID, ID_VALUE, "ID");
+    read_config(config_reset(), "power-up");
     check_all_reads("reset");
     check_outputs("reset");
   endtask
@@ -539,6 +549,148 @@ module tb_sbt_regs;
     read_check(REG_HART_CFG, HART_CFG_RESET, "HART_CFG after reset");
   endtask
 
+  // CONFIGURATION REGISTERS
+  typedef struct {
+    logic [31:0] hart_en;
+    logic [31:0] sync_per;
+    logic [31:0] stall_limit;
+    logic [31:0] ovf_space;
+    logic [31:0] weights;
+    logic [63:0] base;
+    logic [63:0] size;
+  } config_t;
+
+  function automatic config_t config_reset();
+    config_t value;
+    value.hart_en = 32'h0;
+    value.sync_per = 32'd4096;
+    value.stall_limit = 32'd1024;
+    value.ovf_space = 32'd32;
+    value.weights = 32'h0;
+    value.base = 64'h0;
+    value.size = 64'h1000;
+    return value;
+  endfunction
+
+  // Weight bits of absent harts are not specified, so only present ones are compared.
+  function automatic logic [31:0] weight_mask();
+    return NUM_HARTS >= 8 ? 32'hffff_ffff : (32'(1) << (4 * NUM_HARTS)) - 1;
+  endfunction
+
+  function automatic config_t config_random();
+    config_t value;
+    value.hart_en = 32'($urandom) & ((32'(1) << NUM_HARTS) - 1);
+    value.sync_per = 32'($urandom_range(16, 65536));
+    value.stall_limit = 32'($urandom_range(1, 65535));
+    value.ovf_space = 32'($urandom_range(1, 127));
+    value.weights = 32'($urandom) & weight_mask();
+    value.base = {32'($urandom), 20'($urandom), 12'h000};
+    value.size = {32'($urandom), 20'($urandom_range(1, 1048575)), 12'h000};
+    return value;
+  endfunction
+
+  task automatic read_config(config_t expected, string when);
+    logic [31:0] rdata;
+    bit error;
+    read_check(REG_HART_EN, expected.hart_en, $sformatf("%s HART_EN", when));
+    read_check(REG_SYNC_PER, expected.sync_per, $sformatf("%s SYNC_PER", when));
+    read_check(REG_STALL_LIMIT, expected.stall_limit, $sformatf("%s STALL_LIMIT", when));
+    read_check(REG_OVF_SPACE, expected.ovf_space, $sformatf("%s OVF_SPACE", when));
+    transfer(1'b0, REG_FUNNEL_WEIGHT, '0, 4'h0, rdata, error);
+    if (error || (rdata & weight_mask()) !== expected.weights)
+      fail($sformatf("%s FUNNEL_WEIGHT reads 0x%08h, expected 0x%08h", when, rdata, expected.weights));
+    read_check(REG_SINK_BASE_LO, expected.base[31:0], $sformatf("%s SINK_BASE_LO", when));
+    read_check(REG_SINK_BASE_HI, expected.base[63:32], $sformatf("%s SINK_BASE_HI", when));
+    read_check(REG_SINK_SIZE_LO, expected.size[31:0], $sformatf("%s SINK_SIZE_LO", when));
+    read_check(REG_SINK_SIZE_HI, expected.size[63:32], $sformatf("%s SINK_SIZE_HI", when));
+
+    if (cfg_sync_per !== expected.sync_per[16:0]) fail($sformatf("%s cfg_sync_per", when));
+    if (cfg_stall_limit !== expected.stall_limit[15:0]) fail($sformatf("%s cfg_stall_limit", when));
+    if (cfg_ovf_space !== expected.ovf_space[7:0]) fail($sformatf("%s cfg_ovf_space", when));
+    if ((32'(fun_weights) & weight_mask()) !== expected.weights) fail($sformatf("%s fun_weights", when));
+    if (sink_base !== expected.base) fail($sformatf("%s sink_base", when));
+    if (sink_size !== expected.size) fail($sformatf("%s sink_size", when));
+  endtask
+
+  task automatic write_config(config_t value);
+    write_ok(REG_HART_EN, value.hart_en, "HART_EN");
+    write_ok(REG_SYNC_PER, value.sync_per, "SYNC_PER");
+    write_ok(REG_STALL_LIMIT, value.stall_limit, "STALL_LIMIT");
+    write_ok(REG_OVF_SPACE, value.ovf_space, "OVF_SPACE");
+    write_ok(REG_FUNNEL_WEIGHT, value.weights, "FUNNEL_WEIGHT");
+    write_ok(REG_SINK_BASE_LO, value.base[31:0], "SINK_BASE_LO");
+    write_ok(REG_SINK_BASE_HI, value.base[63:32], "SINK_BASE_HI");
+    write_ok(REG_SINK_SIZE_LO, value.size[31:0], "SINK_SIZE_LO");
+    write_ok(REG_SINK_SIZE_HI, value.size[63:32], "SINK_SIZE_HI");
+  endtask
+
+  // A fabric reset restores the reset values of the interface
+  // specification over written ones.
+  task automatic test_config_reset();
+    config_t value;
+    for (int n = 0; n < 4; n++) begin
+      value = config_random();
+      write_config(value);
+      read_config(value, "written");
+      fabric_reset();
+      read_config(config_reset(), "after reset");
+    end
+  endtask
+
+  // BUFFER WINDOW
+  // A window read waits for the sink, so it may take wait states.
+  task automatic window_read(input logic [16:0] addr, output logic [31:0] rdata,
+                             output bit error);
+    int waited = 0;
+    @(negedge clk_fabric);
+    paddr   = addr;
+    pwrite  = 1'b0;
+    pwdata  = '0;
+    pstrb   = 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk_fabric);
+    penable = 1'b1;
+    #0.1;
+    while (!pready && waited < 16) begin
+      @(negedge clk_fabric);
+      #0.1;
+      waited++;
+    end
+    if (!pready) fail($sformatf("window read at 0x%05h never completes", addr));
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk_fabric);
+    psel = 1'b0;
+    penable = 1'b0;
+    transfers++;
+  endtask
+
+  // Every aligned window address below BUF_BYTES reads the sink, and
+  // writes and misaligned reads are refused.
+  task automatic test_window();
+    logic [31:0] rdata;
+    bit error;
+    for (int n = 0; n < 64; n++) begin
+      logic [16:0] addr;
+      case (n)
+        0: addr = WINDOW;
+        1: addr = WINDOW + 17'(BUF_BYTES - 4);
+        default: addr = WINDOW + 17'(4 * $urandom_range(0, BUF_BYTES / 4 - 1));
+      endcase
+      window_read(addr, rdata, error);
+      if (error) fail($sformatf("window read at 0x%05h refused", addr));
+      else if (rdata !== 32'h0) fail($sformatf("window read at 0x%05h returns 0x%08h", addr, rdata));
+    end
+    for (int n = 0; n < 8; n++) begin
+      logic [16:0] addr;
+      addr = WINDOW + 17'(4 * $urandom_range(0, BUF_BYTES / 4 - 1));
+      write_refused(addr, $urandom, "window word");
+      window_read(addr + 17'($urandom_range(1, 3)), rdata, error);
+      if (!error) fail($sformatf("misaligned window read near 0x%05h accepted", addr));
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     seed = 1;
@@ -557,6 +709,8 @@ module tb_sbt_regs;
     test_locks();
     test_ctrl_codes();
     test_reset();
+    test_window();
+    test_config_reset();
 
     $display("transfers %0d", transfers);
     if (errors != 0) begin
