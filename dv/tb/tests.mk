@@ -64,6 +64,7 @@ stop_on_full_SET := bmap=2 jtc=0 ras=0
 reset_core_PROGS := $(MEASURED)
 reset_core_SET := max_records=8000
 reset_fabric_PROGS := $(MEASURED)
+reset_fabric_trace_PROGS := $(MEASURED)
 # Clock ratio ends of the reset handshake, 0.4 and 2.5 fabric to core
 reset_core_ratio_low_PROGS := $(MEASURED)
 reset_core_ratio_low_SET := $(reset_core_SET) core_half_ps=1000 fabric_half_ps=2500

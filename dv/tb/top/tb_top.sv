@@ -2420,6 +2420,28 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  // TRACE AFTER A FABRIC RESET
+  // Every hart of the session after the reset must reach the sink. The
+  // model checks alone pass when no hart is ever enabled, because the
+  // ingress then decides every group as not traced.
+  task automatic test_reset_fabric_trace();
+    int frames[HARTS];
+    test_reset_fabric();
+
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code;
+        code = image[base+496+slot/2][4*(slot%2)+:4];
+        if (code == 4'b1000 && image[base+16*slot] == 8'h00) continue;
+        if (int'(code[2:0]) < HARTS) frames[code[2:0]]++;
+      end
+    end
+    for (int h = 0; h < HARTS; h++) begin
+      if (frames[h] == 0) fail($sformatf("hart %0d: no frame in the sink after the fabric reset", h));
+      else note($sformatf("hart %0d: %0d frames after the fabric reset", h, frames[h]));
+    end
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -2491,6 +2513,7 @@ module tb_top;
       "stop_on_full": test_stop_on_full();
       "reset_core", "reset_core_ratio_low", "reset_core_ratio_high": test_reset_core();
       "reset_fabric", "reset_fabric_ratio_low", "reset_fabric_ratio_high": test_reset_fabric();
+      "reset_fabric_trace": test_reset_fabric_trace();
       "cfg_while_enabled": test_cfg_while_enabled();
       "sink_backpressure": test_backpressure(6000, 8);
       "overflow_in_sync", "overflow_open_map": begin
