@@ -157,7 +157,8 @@ module tb_enc;
       disabled_cycles = 0;
       idle_seen = 1'b0;
     end else begin
-      if (idle_seen && fifo_wr_valid === 1'b1) fail("FIFO write after enc_idle rose with the hart disabled");
+      if (idle_seen && fifo_wr_valid === 1'b1)
+        fail("FIFO write after enc_idle rose with the hart disabled");
       if (disabled_cycles < 4) disabled_cycles++;
       else if (enc_idle === 1'b1) idle_seen = 1'b1;
     end

@@ -2437,7 +2437,8 @@ module tb_top;
       end
     end
     for (int h = 0; h < HARTS; h++) begin
-      if (frames[h] == 0) fail($sformatf("hart %0d: no frame in the sink after the fabric reset", h));
+      if (frames[h] == 0)
+        fail($sformatf("hart %0d: no frame in the sink after the fabric reset", h));
       else note($sformatf("hart %0d: %0d frames after the fabric reset", h, frames[h]));
     end
   endtask

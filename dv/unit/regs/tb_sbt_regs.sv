@@ -598,7 +598,7 @@ module tb_sbt_regs;
     read_check(REG_OVF_SPACE, expected.ovf_space, $sformatf("%s OVF_SPACE", when));
     transfer(1'b0, REG_FUNNEL_WEIGHT, '0, 4'h0, rdata, error);
     if (error || (rdata & weight_mask()) !== expected.weights)
-      fail($sformatf("%s FUNNEL_WEIGHT reads 0x%08h, expected 0x%08h", when, rdata, expected.weights));
+      fail($sformatf("%s FUNNEL_WEIGHT reads 0x%08h", when, rdata));
     read_check(REG_SINK_BASE_LO, expected.base[31:0], $sformatf("%s SINK_BASE_LO", when));
     read_check(REG_SINK_BASE_HI, expected.base[63:32], $sformatf("%s SINK_BASE_HI", when));
     read_check(REG_SINK_SIZE_LO, expected.size[31:0], $sformatf("%s SINK_SIZE_LO", when));
@@ -607,7 +607,8 @@ module tb_sbt_regs;
     if (cfg_sync_per !== expected.sync_per[16:0]) fail($sformatf("%s cfg_sync_per", when));
     if (cfg_stall_limit !== expected.stall_limit[15:0]) fail($sformatf("%s cfg_stall_limit", when));
     if (cfg_ovf_space !== expected.ovf_space[7:0]) fail($sformatf("%s cfg_ovf_space", when));
-    if ((32'(fun_weights) & weight_mask()) !== expected.weights) fail($sformatf("%s fun_weights", when));
+    if ((32'(fun_weights) & weight_mask()) !== expected.weights)
+      fail($sformatf("%s fun_weights", when));
     if (sink_base !== expected.base) fail($sformatf("%s sink_base", when));
     if (sink_size !== expected.size) fail($sformatf("%s sink_size", when));
   endtask
@@ -639,8 +640,7 @@ module tb_sbt_regs;
 
   // BUFFER WINDOW
   // A window read waits for the sink, so it may take wait states.
-  task automatic window_read(input logic [16:0] addr, output logic [31:0] rdata,
-                             output bit error);
+  task automatic window_read(input logic [16:0] addr, output logic [31:0] rdata, output bit error);
     int waited = 0;
     @(negedge clk_fabric);
     paddr   = addr;
@@ -680,7 +680,8 @@ module tb_sbt_regs;
       endcase
       window_read(addr, rdata, error);
       if (error) fail($sformatf("window read at 0x%05h refused", addr));
-      else if (rdata !== 32'h0) fail($sformatf("window read at 0x%05h returns 0x%08h", addr, rdata));
+      else if (rdata !== 32'h0)
+        fail($sformatf("window read at 0x%05h returns 0x%08h", addr, rdata));
     end
     for (int n = 0; n < 8; n++) begin
       logic [16:0] addr;
