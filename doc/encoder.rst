@@ -298,6 +298,33 @@ word released in the cycle before a fabric reset meets the FIFO already
 closed (``fifo_free`` reads 0) and is refused, which loses nothing because
 the reset discards the hart's stream anyway.
 
+On the FIFO side the write valid arrives late, after the boundary input
+delay of the SDC, so we keep it off every adder. The write pointer, its
+gray code and the free count each hold both outcomes of the next write in
+flops, and the valid only selects between them. The free count candidates
+are counted from the pointer of the cycle before and picked by the
+registered accept. Two counts subtracted in the same cycle are not enough,
+because synthesis merges the subtractions and the valid lands in their
+carry chain.
+
+The word and its entry flag are stored in the slot at the write pointer in
+every cycle in which the free count shows room and the write side of the
+crossing is up, whether or not the valid is asserted. Only the pointer
+waits for the valid, so the valid does not reach the macro's write gating.
+A word stored without the valid lies beyond the write pointer, where the
+read side never looks, and the next store replaces it. The macro is
+therefore written in nearly every core cycle once the crossing is up, even
+while the hart is disabled. That costs write power but no bandwidth. The
+store could only be gated by a registered notice of the next word from the
+packer, and the encoder has no such port.
+
+==============================================  ========  ===========
+result (``make synth-fabric``, slow corner)     measured  design rule
+==============================================  ========  ===========
+worst setup slack of a path from the valid      316.2 ps  250 ps
+worst ``clk_core`` setup slack                  272.0 ps  250 ps
+==============================================  ========  ===========
+
 ``back_idle`` is registered too, so it rises a cycle after the last word
 is written. It also falls a cycle late, and that is safe because the front
 end holds ``fe_idle`` low from the admission of a group until the credit

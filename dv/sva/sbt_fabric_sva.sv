@@ -22,6 +22,11 @@ module sbt_enc_fifo_sva #(
     input logic [PTR_W-1:0] wr_rd_sync,
     input logic [PTR_W-1:0] wr_rd_meta,
     input logic [      7:0] wr_free,
+    input logic [PTR_W-1:0] wr_ptr_plus1,
+    input logic [PTR_W-1:0] wr_gray_plus1,
+    input logic [PTR_W-1:0] wr_free_hold,
+    input logic [PTR_W-1:0] wr_free_step,
+    input logic             wr_store,
     input logic             rd_active,
     input logic             rd_peer_up,
     input logic [PTR_W-1:0] rd_ptr,
@@ -92,6 +97,24 @@ module sbt_enc_fifo_sva #(
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       wr_gray == (wr_ptr ^ (wr_ptr >> 1)));
 
+  // The candidates that the write valid selects between match the
+  // registered pointers whenever a write can be accepted, so either choice
+  // is a correct next state.
+  a_wr_ptr_plus1 :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_active |-> wr_ptr_plus1 == PTR_W'(wr_ptr + 1'b1) &&
+      wr_gray_plus1 == (wr_ptr_plus1 ^ (wr_ptr_plus1 >> 1)));
+
+  a_wr_free_candidates :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_free_hold == PTR_W'(PTR_W'(DEPTH) - PTR_W'(wr_ptr - wr_rd_ptr)) &&
+      wr_free_step == PTR_W'(wr_free_hold - 1'b1));
+
+  // A word stored without the write valid never lands on a slot that the
+  // read side still owes.
+  a_wr_store_free_slot :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      wr_store && rd_active |-> PTR_W'(wr_ptr - rd_ptr) < PTR_W'(DEPTH));
   a_wr_gray_step :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) wr_peer_up && $past(
       wr_peer_up
@@ -667,6 +690,11 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .wr_rd_sync   (sbt_fifo_wr_rd_gray),
     .wr_rd_meta   (u_rd_ptr_sync.sync_meta),
     .wr_free      (sbt_fifo_wr_free),
+    .wr_ptr_plus1 (sbt_fifo_wr_ptr_plus1),
+    .wr_gray_plus1(sbt_fifo_wr_gray_plus1),
+    .wr_free_hold (sbt_fifo_wr_free_hold),
+    .wr_free_step (sbt_fifo_wr_free_step),
+    .wr_store     (sbt_fifo_wr_store),
     .rd_active    (sbt_fifo_rd_active),
     .rd_peer_up   (sbt_fifo_rd_peer_up),
     .rd_ptr       (sbt_fifo_rd_ptr),

@@ -75,17 +75,30 @@ module sbt_enc_fifo (
   reg  [          FLAGS-1:0] sbt_fifo_entry_flags;
   reg  [SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
   reg                        sbt_fifo_wr_busy;
+  wire                       sbt_fifo_wr_open;
+  wire                       sbt_fifo_wr_store;
   wire                       sbt_fifo_wr_accept;
-  wire [          PTR_W-1:0] sbt_fifo_wr_next;
   wire                       sbt_fifo_wr_drained;
   wire [          PTR_W-1:0] sbt_fifo_wr_rd_bin;
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_bin;
   wire [          PTR_W-1:0] sbt_fifo_rd_next;
   wire [          OVF_W-1:0] sbt_fifo_rd_ovf_bin;
   wire [          PTR_W-1:0] sbt_fifo_wr_free_words;
-  wire [          PTR_W-1:0] sbt_fifo_wr_ptr_inc;
-  wire [          PTR_W-1:0] sbt_fifo_wr_free_hold;
-  wire [          PTR_W-1:0] sbt_fifo_wr_free_step;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_ptr_plus1;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_gray_plus1;
+  wire [          PTR_W-1:0] sbt_fifo_wr_ptr_plus2;
+  wire [          PTR_W-1:0] sbt_fifo_wr_gray_plus2;
+  wire [          PTR_W-1:0] sbt_fifo_wr_room;
+  wire [          PTR_W-1:0] sbt_fifo_wr_room_zero;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_room_less0;  // from the pointer of the cycle before
+  reg  [          PTR_W-1:0] sbt_fifo_wr_room_less1;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_room_less2;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_room_clear;  // from a pointer of zero
+  reg  [          PTR_W-1:0] sbt_fifo_wr_room_clear_less1;
+  reg                        sbt_fifo_wr_wrote;  // that pointer took a write
+  reg                        sbt_fifo_wr_cleared;  // or was cleared
+  reg  [          PTR_W-1:0] sbt_fifo_wr_free_hold;
+  reg  [          PTR_W-1:0] sbt_fifo_wr_free_step;
   wire [ SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
   wire [     RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
   wire [     RAM_ADDR_W-1:0] sbt_fifo_rd_addr;
@@ -163,7 +176,7 @@ module sbt_enc_fifo (
 
   sbt_ram_2c u_ram (
       .wr_clk   (clk_core),
-      .wr_enable(sbt_fifo_wr_accept),
+      .wr_enable(sbt_fifo_wr_store),
       .wr_addr  (sbt_fifo_wr_addr),
       .wr_data  (fifo_wr_data),
       .rd_clk   (clk_fabric),
@@ -229,18 +242,6 @@ module sbt_enc_fifo (
       .q    (sbt_fifo_wr_rd_gray)
   );
 
-  assign sbt_fifo_wr_accept = sbt_fifo_wr_active & fifo_wr_valid &
-      (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
-
-  // Both outcomes of a write are formed from registered state, so the
-  // encoder's write valid, which arrives late from the other layout unit,
-  // only selects between them.
-  assign sbt_fifo_wr_ptr_inc = sbt_fifo_wr_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
-  assign sbt_fifo_wr_free_hold = DEPTH - (sbt_fifo_wr_ptr - sbt_fifo_wr_rd_ptr);
-  assign sbt_fifo_wr_free_step = DEPTH - (sbt_fifo_wr_ptr_inc - sbt_fifo_wr_rd_ptr);
-  assign sbt_fifo_wr_next = sbt_fifo_wr_accept ? sbt_fifo_wr_ptr_inc : sbt_fifo_wr_ptr;
-  assign sbt_fifo_wr_free_words = sbt_fifo_wr_accept ? sbt_fifo_wr_free_step : sbt_fifo_wr_free_hold;
-
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_fifo_wr_rd_ptr <= {PTR_W{1'b0}};
@@ -248,6 +249,59 @@ module sbt_enc_fifo (
       sbt_fifo_wr_rd_ptr <= sbt_fifo_wr_rd_bin;
     end
   end
+
+  // The write valid arrives late from the other layout unit, so both
+  // outcomes of a write are held in flops a cycle ahead and the valid only
+  // selects between them. Two free counts subtracted in the same cycle are
+  // not enough, because synthesis merges the subtractions behind the select
+  // and the valid lands in their carry chain.
+  assign sbt_fifo_wr_open = sbt_fifo_wr_active & (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
+  assign sbt_fifo_wr_accept = sbt_fifo_wr_open & fifo_wr_valid;
+  assign sbt_fifo_wr_ptr_plus2 = sbt_fifo_wr_ptr_plus1 + {{(PTR_W - 1) {1'b0}}, 1'b1};
+  assign sbt_fifo_wr_gray_plus2 = sbt_fifo_wr_ptr_plus2 ^ (sbt_fifo_wr_ptr_plus2 >> 1);
+
+  // FREE COUNT CANDIDATES
+  // The room is counted from this cycle's pointer, before its write is
+  // known, for zero, one and two more words. In the next cycle the
+  // registered accept picks the pair that starts at the pointer it left,
+  // or, after a clear, the pair counted from a pointer of zero.
+  assign sbt_fifo_wr_room = DEPTH - (sbt_fifo_wr_ptr - sbt_fifo_wr_rd_bin);
+  assign sbt_fifo_wr_room_zero = DEPTH + sbt_fifo_wr_rd_bin;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_room_less0       <= DEPTH;
+      sbt_fifo_wr_room_less1       <= DEPTH - 1'b1;
+      sbt_fifo_wr_room_less2       <= DEPTH - {{(PTR_W - 2) {1'b0}}, 2'd2};
+      sbt_fifo_wr_room_clear       <= DEPTH;
+      sbt_fifo_wr_room_clear_less1 <= DEPTH - 1'b1;
+      sbt_fifo_wr_wrote            <= 1'b0;
+      sbt_fifo_wr_cleared          <= 1'b1;
+    end else begin
+      sbt_fifo_wr_room_less0       <= sbt_fifo_wr_room;
+      sbt_fifo_wr_room_less1       <= sbt_fifo_wr_room - 1'b1;
+      sbt_fifo_wr_room_less2       <= sbt_fifo_wr_room - {{(PTR_W - 2) {1'b0}}, 2'd2};
+      sbt_fifo_wr_room_clear       <= sbt_fifo_wr_room_zero;
+      sbt_fifo_wr_room_clear_less1 <= sbt_fifo_wr_room_zero - 1'b1;
+      sbt_fifo_wr_wrote            <= sbt_fifo_wr_accept;
+      sbt_fifo_wr_cleared          <= ~sbt_fifo_wr_peer_up;
+    end
+  end
+
+  always @(*) begin
+    if (sbt_fifo_wr_cleared) begin
+      sbt_fifo_wr_free_hold = sbt_fifo_wr_room_clear;
+      sbt_fifo_wr_free_step = sbt_fifo_wr_room_clear_less1;
+    end else if (sbt_fifo_wr_wrote) begin
+      sbt_fifo_wr_free_hold = sbt_fifo_wr_room_less1;
+      sbt_fifo_wr_free_step = sbt_fifo_wr_room_less2;
+    end else begin
+      sbt_fifo_wr_free_hold = sbt_fifo_wr_room_less0;
+      sbt_fifo_wr_free_step = sbt_fifo_wr_room_less1;
+    end
+  end
+
+  assign sbt_fifo_wr_free_words = sbt_fifo_wr_accept ? sbt_fifo_wr_free_step : sbt_fifo_wr_free_hold;
 
   // The free count takes this cycle's write into account, so the encoder can
   // write on every cycle it reads non-zero.
@@ -261,19 +315,47 @@ module sbt_enc_fifo (
       sbt_fifo_wr_gray <= {PTR_W{1'b0}};
       sbt_fifo_wr_free <= {SBT_FAB_FREE_W{1'b0}};
     end else begin
-      sbt_fifo_wr_ptr  <= sbt_fifo_wr_next;
-      sbt_fifo_wr_gray <= sbt_fifo_wr_next ^ (sbt_fifo_wr_next >> 1);
+      if (sbt_fifo_wr_accept) begin
+        sbt_fifo_wr_ptr  <= sbt_fifo_wr_ptr_plus1;
+        sbt_fifo_wr_gray <= sbt_fifo_wr_gray_plus1;
+      end
       sbt_fifo_wr_free <= sbt_fifo_wr_free_next;
+    end
+  end
+
+  // The next pointer and its gray code are cleared a cycle after the
+  // pointer, on sbt_fifo_wr_seen, to keep load off the peer-up net, which
+  // also gates the boundary outputs. Nothing is accepted while it is low.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_ptr_plus1  <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+      sbt_fifo_wr_gray_plus1 <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+    end else if (!sbt_fifo_wr_seen) begin
+      sbt_fifo_wr_ptr_plus1  <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+      sbt_fifo_wr_gray_plus1 <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+    end else if (sbt_fifo_wr_accept) begin
+      sbt_fifo_wr_ptr_plus1  <= sbt_fifo_wr_ptr_plus2;
+      sbt_fifo_wr_gray_plus1 <= sbt_fifo_wr_gray_plus2;
     end
   end
 
   assign fifo_free = sbt_fifo_wr_active ? sbt_fifo_wr_free : {SBT_FAB_FREE_W{1'b0}};
 
+  // SPECULATIVE STORE
+  // The slot at the write pointer takes the offered word and entry flag on
+  // every cycle that the free count shows room, valid or not, and only the
+  // pointer waits for the valid. That keeps the valid off the macro's write
+  // gating. A word stored without the valid lies beyond the write pointer,
+  // where the read side never looks, and the next store replaces it. The
+  // store waits for this side to be up, because until then the read side
+  // can still hold words of the session before the restart.
+  assign sbt_fifo_wr_store = sbt_fifo_wr_up & (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
+
   // ENTRY FLAGS
   // One flag per frame in flops beside the macro. The read side only looks
   // at a flag after the write pointer that covers it has crossed.
   always @(posedge clk_core) begin
-    if (sbt_fifo_wr_accept && !sbt_fifo_wr_ptr[0]) begin
+    if (sbt_fifo_wr_store && !sbt_fifo_wr_ptr[0]) begin
       sbt_fifo_entry_flags[sbt_fifo_wr_ptr[ADDR_W-1:1]] <= fifo_wr_entry;
     end
   end
