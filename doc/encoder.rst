@@ -240,6 +240,10 @@ former_ready     out   1      the former takes a pass this cycle
 The former keeps its map state across the passes of one entry and writes
 at most three packets a cycle, one of them at most a barrier, in beats of
 up to 16 bytes to the packer.
+Every beat comes from a loaded pass. After a core reset or a clear,
+``beat_valid`` stays low until a pass has been loaded. This holds with the
+clear input low as well, because the former does not rely on the back
+end's clear to empty its output after a core reset.
 
 Back-end flow control
 ---------------------

@@ -759,6 +759,33 @@ module tb_sbt_former;
     bytes_checked += longint'(count);
   endfunction
 
+  // NO BEAT BEFORE A PASS
+  // A beat may be offered only once a pass has been loaded since the last
+  // core reset or clear. The check also runs while reset is asserted. Reset
+  // is low from time 0 without an edge, so the flops are trusted only once a
+  // clock edge has seen it.
+  bit pass_since_reset;
+  bit reset_taken;
+  int unsigned quiet_cycles;  // cycles checked with no pass since the reset
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) pass_since_reset <= 1'b0;
+    else if (be_clear) pass_since_reset <= 1'b0;
+    else if (pass_load) pass_since_reset <= 1'b1;
+  end
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) reset_taken <= 1'b1;
+    if (reset_taken && !pass_since_reset) begin
+      quiet_cycles++;
+      if (beat_valid !== 1'b0) begin
+        $error("beat offered after reset before any pass (reset %0b, clear %0b)", !rst_core_n,
+               be_clear);
+        errors++;
+      end
+    end
+  end
+
   always @(posedge clk_core) begin
     cycle <= cycle + 1;
     if (pass_load && !former_ready) begin
@@ -983,6 +1010,22 @@ module tb_sbt_former;
       errors++;
     end
     run_phase(70, 0);
+
+    // Core reset with the clear held low and no pass for a while. The
+    // packer side is ready in every cycle, so any beat would be taken.
+    rst_core_n = 1'b0;
+    reset_reference();
+    repeat (2) @(negedge clk_core);
+    rst_core_n = 1'b1;
+    quiet_cycles = 0;
+    ready_percent = 100;
+    repeat (20) @(negedge clk_core);
+    if (quiet_cycles < 20) begin
+      $error("no-beat check ran %0d cycles after reset", quiet_cycles);
+      errors++;
+    end
+    for (int n = 0; n < 20; n++) random_entry(30, 20);
+    run_phase(100, 0);
 
     $display("packets %0d, passes %0d, multi-pass entries %0d, later maps %0d, aligned %0d",
              packets_sent, pass_count, multi_pass_entries, later_maps, aligned_seen);
