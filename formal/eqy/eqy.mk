@@ -11,7 +11,7 @@ FORMAL_EQY_BACKEND_SRC := formal/eqy/sbt_backend_lane_view.sv $(FORMAL_EQY_BACKE
 FORMAL_EQY_INGRESS_SRC := formal/eqy/sbt_ingress_view.sv rtl/encoder/sbt_ingress.v $(wildcard rtl/include/*.vh) \
   dv/mutants/mutants.csv scripts/mutants.py
 
-FORMAL_TARGETS += formal-eqy formal-eqy-m060
+FORMAL_TARGETS += formal-eqy formal-eqy-m040 formal-eqy-m060
 
 .PHONY: formal-eqy $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC)) formal-eqy-m040 formal-eqy-m053 formal-eqy-m060
 
@@ -37,6 +37,7 @@ $(addprefix formal-eqy-m048-,$(FORMAL_EQY_JTC)): formal-eqy-m048-%: formal/eqy/s
 
 # Gold is the checked-out back end, gate the copy with row M040 applied.
 # Only sbt_backend.v differs, so the gate reads the other units from gold.
+# The cache partition takes about five minutes of PDR.
 formal-eqy-m040: formal/eqy/sbt_backend_lane.eqy $(FORMAL_EQY_BACKEND_SRC)
 	@rm -rf $(FORMAL_EQY_DIR)/m040
 	@mkdir -p $(FORMAL_EQY_DIR)/m040/gold

@@ -46,6 +46,8 @@ gold-nomatch u_backend.u_jtc.sbt_jtc_hit_s2
 gold-nomatch u_backend.u_jtc.sbt_jtc_insert_s2
 gold-nomatch u_backend.u_jtc.sbt_jtc_slot_s2
 gold-nomatch u_backend.u_jtc.sbt_jtc_index_s2
+gold-nomatch u_backend.sbt_be_skid
+gold-nomatch u_backend.sbt_be_pass*
 gold-nomatch addr_valid_*
 gold-nomatch jtc_*
 gate-nomatch u_backend.sbt_be_op_valid_s1
@@ -78,6 +80,8 @@ gate-nomatch u_backend.u_jtc.sbt_jtc_hit_s2
 gate-nomatch u_backend.u_jtc.sbt_jtc_insert_s2
 gate-nomatch u_backend.u_jtc.sbt_jtc_slot_s2
 gate-nomatch u_backend.u_jtc.sbt_jtc_index_s2
+gate-nomatch u_backend.sbt_be_skid
+gate-nomatch u_backend.sbt_be_pass*
 gate-nomatch addr_valid_*
 gate-nomatch jtc_*
 
@@ -85,7 +89,7 @@ gate-nomatch jtc_*
 # lanes and trim registers form one partition and the cache another.
 [collect sbt_backend_lane_view]
 join *
-group view_addr_*,view_lane
+group view_addr_*,view_lane,view_skid_lane
 group view_jtc_*,u_backend.u_jtc.sbt_jtc_valid_q,u_backend.u_jtc.sbt_jtc_ptr_q,u_backend.u_jtc.sbt_jtc_prev_index_q,u_backend.u_jtc.op_hit_s3,u_backend.u_jtc.op_index_s3,u_backend.u_jtc.sbt_jtc_entry_q*
 
 [strategy sat]
@@ -97,3 +101,11 @@ timeout 60
 use sby
 depth 2
 engine smtbmc yices
+
+# The cache partition is closed only by PDR, which starts from the state
+# after the reset cycle. k-induction fails there from states with undefined
+# bits in the cache's write history.
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 1200

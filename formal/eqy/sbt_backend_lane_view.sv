@@ -18,7 +18,8 @@ module sbt_backend_lane_view (
     view_addr_s3,
     view_addr_s4,
     view_jtc_valid,
-    view_jtc_s2
+    view_jtc_s2,
+    view_skid_lane
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -35,6 +36,8 @@ module sbt_backend_lane_view (
   localparam ADDR_S3_W = 3 * HALF_W + 1 + SBT_ADDR_W;
   localparam ADDR_S4_W = SBT_ADDR_W + SBT_BE_ALEN_W + 1;
   localparam JTC_S2_W = 1 + SBT_ADDR_W + N + OPS;
+  localparam SKID_LANE_LSB = SBT_BP_W + OPS * (SBT_BE_JTC_IDX_W + 2 + SBT_BE_ALEN_W + SBT_ADDR_W);
+  localparam SKID_VALID_LSB = SKID_LANE_LSB + OPS * IDX_W;
 
   input wire clk_core;
   input wire rst_core_n;
@@ -54,6 +57,7 @@ module sbt_backend_lane_view (
   output wire [OPS*ADDR_S4_W-1:0] view_addr_s4;
   output wire [2*OPS-1:0] view_jtc_valid;
   output wire [OPS*JTC_S2_W:0] view_jtc_s2;
+  output wire [OPS*IDX_W-1:0] view_skid_lane;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sbt_backend u_backend (
@@ -104,6 +108,15 @@ module sbt_backend_lane_view (
       assign view_lane[(0*OPS+op)*IDX_W+:IDX_W] = u_backend.sbt_be_op_lane_s2[op*IDX_W+:IDX_W] & {IDX_W{addr_valid_s2[op]}};
       assign view_lane[(1*OPS+op)*IDX_W+:IDX_W] = u_backend.sbt_be_op_lane_s3[op*IDX_W+:IDX_W] & {IDX_W{addr_valid_s3[op]}};
       assign view_lane[(2*OPS+op)*IDX_W+:IDX_W] = u_backend.sbt_be_op_lane_s4[op*IDX_W+:IDX_W] & {IDX_W{addr_valid_s4[op]}};
+    end
+  endgenerate
+
+  // A pass waiting in the skid slot carries its own op valid bits, and the
+  // former reads each lane under them.
+  generate
+    for (op = 0; op < OPS; op = op + 1) begin : g_skid
+      assign view_skid_lane[op*IDX_W+:IDX_W] = u_backend.sbt_be_skid[SKID_LANE_LSB+op*IDX_W+:IDX_W] &
+          {IDX_W{u_backend.sbt_be_skid[SKID_VALID_LSB+op]}};
     end
   endgenerate
 
