@@ -65,24 +65,37 @@ help:
 	@echo "make format      Verible formatting of rtl/ and dv/ in place"
 
 # CI
-# The steps run side by side under one job server, each into its own log,
-# and coverage waits for test. The test step builds both benches with
-# coverage counters and runs them once, so the coverage step only merges
-# the data that the test step wrote.
-CI_STEPS := lint test elab coverage formal mutants-ci
+# Every step runs under one job server with a slot for each core, each into
+# its own log, and no tool below it starts jobs beyond the slots it holds.
+# Coverage waits for test, and the mutants wait for the unit tests, whose
+# results are their baselines. The test step builds each bench once, with
+# coverage counters, and the coverage step only merges the data that the
+# test step wrote. Make hands out the first slots in the order of
+# CI_STEPS, so the longest chains come first.
+CI_STEPS := formal test units mutants-ci elab lint coverage
 CI_CORES := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(CI_CORES)
-CI_BUILD_JOBS ?= $(shell echo $$(( ($(CI_CORES) + 1) / 2 )))
 CI_DIR := $(BUILD_DIR)/ci
+CI_RESULTS := $(CI_DIR)/results
+CI_TARGET_test := ci-test
+CI_TARGET_units := ci-units
 CI_TARGET_coverage := coverage-report
-CI_ARGS_test := COVERAGE=1 TB_BUILD_JOBS=$(CI_BUILD_JOBS)
-# The proofs hold their job slots for minutes, so they get their own three
-# slots and never keep the bench builds of the test step waiting.
-CI_ARGS_formal := -j3
+CI_ARGS_test := COVERAGE=1
+CI_ARGS_units := $(UNIT_BUILD_ARGS)
+CI_ARGS_formal := FORMAL_EQY_JOBS=1
+CI_ARGS_mutants-ci := MUTANT_BASELINES=$(abspath $(CI_RESULTS)) MUTANT_MAKE_ARGS='$(UNIT_BUILD_ARGS)'
 CI_AFTER_coverage := test
+CI_AFTER_mutants-ci := units
 # The mutants are off the longest path, so they yield the processor to the
-# bench builds and the FIFO proof.
+# proofs and the bench builds whenever a tool runs more threads than slots.
 CI_NICE_mutants-ci := nice -n 10
+
+# Unit benches are built on one slot each and without optimization. Their
+# runs take a second or less, and gcc spends most of an -Os build on the
+# bench's own test code. The make command line carries the flags into the
+# makefile that Verilator writes. The mutant copies are built the same way,
+# so that the unit tests' results can stand in for their unchanged runs.
+UNIT_BUILD_ARGS := JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 ci:
 	@rm -rf $(CI_DIR)
@@ -93,24 +106,52 @@ ci:
 	for step in $(CI_STEPS); do \
 	  cat $(CI_DIR)/$$step.time 2>/dev/null || printf '%-12s %-5s %5s\n' $$step FAIL - ; \
 	done > $(BUILD_DIR)/ci_summary.txt; \
-	printf '%-12s %-5s %5d s\n' total - $$(( $$(date +%s) - start )) >> $(BUILD_DIR)/ci_summary.txt; \
-	echo "ci summary (steps side by side on $(CI_CORES) cores, load average $$load at the start):"; \
+	cpu=$$(cat $(CI_DIR)/*.time 2>/dev/null | awk '{ sum += $$5 } END { print sum + 0 }'); \
+	printf '%-12s %-5s %5d s %6d s cpu\n' total - $$(( $$(date +%s) - start )) $$cpu >> $(BUILD_DIR)/ci_summary.txt; \
+	echo "ci summary (one job server of $(CI_JOBS) slots on $(CI_CORES) cores, load average $$load at the start):"; \
 	cat $(BUILD_DIR)/ci_summary.txt; \
 	! grep -q -E '^[a-z-]+ +FAIL' $(BUILD_DIR)/ci_summary.txt
 
 $(foreach step,$(CI_STEPS),$(foreach after,$(CI_AFTER_$(step)),$(eval ci-step-$(step): ci-step-$(after))))
 
 # A step that fails prints the end of its log. Its later steps still run,
-# and the summary lists each.
+# and the summary lists each with its wall time and the processor time
+# (user and system) of everything it ran.
 ci-step-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
 	if $(CI_NICE_$*) $(MAKE) --no-print-directory $(or $(CI_TARGET_$*),$*) $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; \
 	then result=pass; else result=FAIL; fi; \
 	seconds=$$(( $$(date +%s) - start )); \
-	printf '%-12s %-5s %5d s\n' $* $$result $$seconds > $(CI_DIR)/$*.time; \
-	echo "ci: $* $$result in $$seconds s (log $(CI_DIR)/$*.log)"; \
+	cpu=$$(times | awk 'END { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
+	  printf "%d", user[1] * 60 + user[2] + system[1] * 60 + system[2] }'); \
+	printf '%-12s %-5s %5d s %6d s cpu\n' $* $$result $$seconds $$cpu > $(CI_DIR)/$*.time; \
+	echo "ci: $* $$result in $$seconds s, $$cpu s cpu (log $(CI_DIR)/$*.log)"; \
 	if [ $$result = FAIL ]; then tail -30 $(CI_DIR)/$*.log; fi
+
+# UNIT TEST RESULTS
+# Each unit test leaves unit_NAME.pass with its seconds, or unit_NAME.fail,
+# and the mutant runner takes that as the baseline of the test.
+.PHONY: ci-test ci-units
+
+ci-test: commits tb-ci model-test
+
+ci-units: $(addprefix ci-unit-,$(UNIT_NAMES))
+	@failed=0; \
+	for unit in $(UNIT_NAMES); do \
+	  cat $(CI_RESULTS)/unit_$$unit.log; \
+	  if [ -f $(CI_RESULTS)/unit_$$unit.pass ]; then echo "PASS: unit-$$unit"; \
+	  else echo "FAIL: unit-$$unit"; failed=1; fi; \
+	done; \
+	exit $$failed
+
+ci-unit-%:
+	@mkdir -p $(CI_RESULTS)
+	@rm -f $(CI_RESULTS)/unit_$*.pass $(CI_RESULTS)/unit_$*.fail
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory unit-$* > $(CI_RESULTS)/unit_$*.log 2>&1; \
+	then echo $$(( $$(date +%s) - start )) > $(CI_RESULTS)/unit_$*.pass; \
+	else touch $(CI_RESULTS)/unit_$*.fail; fi
 
 rtl/%.f:
 	@echo "error: file list $@ is missing" >&2; exit 1
@@ -178,21 +219,31 @@ test: commits tb-ci model-test $(UNIT_TARGETS)
 endif
 
 # FORMAL
-formal: $(FORMAL_ALL)
+# The FIFO proof is the longest single job of CI, so it starts first.
+formal: formal-fifo $(filter-out formal-fifo,$(FORMAL_ALL))
 
 # MUTANTS
+# The runner takes a slot of the job server for each mutant, so MUTANT_JOBS
+# only bounds it when make runs without -j. In CI each copy builds on one
+# slot, and the unit tests' results stand in for the unchanged runs, which
+# leaves tb-enc as the one baseline that the runner makes itself.
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder backend
-MUTANT_JOBS ?= 6
+MUTANT_JOBS ?= $(CI_CORES)
+MUTANT_MAKE_ARGS ?=
+MUTANT_BASELINES ?=
+MUTANT_RUN = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE) \
+  $(if $(MUTANT_BASELINES),--baseline-results $(MUTANT_BASELINES)) \
+  $(if $(strip $(MUTANT_MAKE_ARGS)),--make-args $(MUTANT_MAKE_ARGS))
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE)
+	+$(MUTANT_RUN)
 
 mutants-ci:
 ifeq ($(strip $(MUTANT_UNITS)),)
 	@echo "mutants-ci: skipped, MUTANT_UNITS lists no unit whose own tests pass yet"
 else
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MUTANT_TABLE) $(addprefix --unit ,$(MUTANT_UNITS))
+	+$(MUTANT_RUN) $(addprefix --unit ,$(MUTANT_UNITS))
 endif
 
 # COVERAGE

@@ -463,12 +463,55 @@ BUILD_ERROR = re.compile(
 )
 
 
-def run_test(copy_dir, test, timeout, log_path):
+class JobSlots:
+    """Slots of the calling make's job server, so that the workers share its -j count.
+
+    A worker takes a slot for each job and gives it back afterwards. The first
+    worker runs on the slot that make gave this script, so it takes none.
+    """
+
+    def __init__(self):
+        self.read_fd = None
+        self.write_fd = None
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[len("fifo:"):], os.O_RDWR)
+            else:
+                read_fd, write_fd = (int(fd) for fd in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError) as error:
+            print("run: job server %s not usable (%s), so --jobs alone sets the count" % (auth, error),
+                  flush=True)
+            self.read_fd = self.write_fd = None
+
+    def take(self, free):
+        if free or self.read_fd is None:
+            return None
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.write_fd, token)
+
+
+def run_test(copy_dir, test, timeout, log_path, make_args=()):
     environment = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
         environment.pop(name, None)
     environment["BUILD_DIR"] = "build"
-    command = ["make", "--no-print-directory", "-C", copy_dir] + test.split()
+    command = ["make", "--no-print-directory", "-C", copy_dir] + test.split() + list(make_args)
     start = time.time()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
@@ -504,12 +547,17 @@ def command_run(args):
     budgets = {}
     failed_baseline = set()
 
+    def accept_baseline(test, elapsed, source):
+        budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
+        print("baseline %-32s pass in %.0f s%s, mutant time-out %.0f s" % (test, elapsed, source, budgets[test]),
+              flush=True)
+
     def baseline(test):
         tag = re.sub(r"\W+", "_", test)
         copy_dir = os.path.join(work, "baseline_" + tag)
         make_copy(copy_dir)
         log_path = os.path.join(logs, "baseline_%s.log" % tag)
-        code, timed_out, elapsed, _ = run_test(copy_dir, test, args.baseline_timeout, log_path)
+        code, timed_out, elapsed, _ = run_test(copy_dir, test, args.baseline_timeout, log_path, args.make_args)
         if not args.keep:
             shutil.rmtree(copy_dir)
         if code != 0:
@@ -517,10 +565,27 @@ def command_run(args):
             print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if timed_out else "exit %s" % code,
                                                        os.path.relpath(log_path, ROOT)), flush=True)
         else:
-            budgets[test] = max(args.min_timeout, args.timeout_factor * elapsed)
-            print("baseline %-32s pass in %.0f s, mutant time-out %.0f s" % (test, elapsed, budgets[test]),
-                  flush=True)
+            accept_baseline(test, elapsed, "")
         return elapsed
+
+    # A test that the calling make has just run on the checkout leaves a
+    # result file, NAME.pass with its seconds or NAME.fail, and is not run
+    # again on an unchanged copy. Its build and run are the same as those of
+    # a copy, because a copy differs from the checkout only in its RTL.
+    shared = {}
+    if args.baseline_results:
+        for test in sorted({row["test"] for row in selected}):
+            tag = re.sub(r"\W+", "_", test)
+            passed = os.path.join(args.baseline_results, tag + ".pass")
+            failed = os.path.join(args.baseline_results, tag + ".fail")
+            if os.path.exists(passed):
+                with open(passed) as handle:
+                    shared[test] = float(handle.read().split()[0])
+                accept_baseline(test, shared[test], " (shared)")
+            elif os.path.exists(failed):
+                failed_baseline.add(test)
+                print("baseline %-32s FAIL (shared), see %s" % (test, os.path.relpath(failed, ROOT)), flush=True)
+                shared[test] = 0.0
 
     def mutant(row):
         line = locate(row, ROOT)
@@ -533,7 +598,8 @@ def command_run(args):
             copy_dir = os.path.join(work, row["id"])
             make_copy(copy_dir, row, line)
             log_path = os.path.join(logs, "%s.log" % row["id"])
-            code, timed_out, _, text = run_test(copy_dir, row["test"], budgets[row["test"]], log_path)
+            code, timed_out, _, text = run_test(copy_dir, row["test"], budgets[row["test"]], log_path,
+                                                args.make_args)
             if timed_out:
                 status = "timeout"
             elif code == 0:
@@ -549,27 +615,31 @@ def command_run(args):
                                                         elapsed, row["file"], line or row["line"]), flush=True)
         return row, line, status, elapsed
 
-    # One pool runs both kinds of job. The mutants of a test are queued as
-    # soon as its unchanged run passes, the slowest test first, so a long
-    # baseline does not hold back the mutants of the quick ones.
-    tests = sorted({row["test"] for row in selected}, key=lambda test: (not test.startswith("tb"), test))
+    # One pool runs both kinds of job. The baselines still to run go first,
+    # top-level tests ahead, and the mutants of a test are queued as soon as
+    # its baseline is known, the slowest test first, so that the longest
+    # runs start early and a long baseline does not hold back the quick ones.
+    tests = sorted({row["test"] for row in selected} - set(shared),
+                   key=lambda test: (not test.startswith("tb"), test))
     ready = queue.PriorityQueue()
     lock = threading.Lock()
     order = itertools.count()
     pending = [0]
     results = []
+    slots = JobSlots()
 
     def put(priority, job):
         with lock:
             pending[0] += 1
         ready.put((priority, next(order), job))
 
-    def worker():
+    def worker(index):
         while True:
             _, _, job = ready.get()
             if job is None:
                 return
             kind, item = job
+            token = slots.take(free=index == 0)
             try:
                 if kind == "baseline":
                     elapsed = baseline(item)
@@ -587,6 +657,8 @@ def command_run(args):
                 else:
                     with lock:
                         results.append((item, None, "error", 0.0))
+            finally:
+                slots.give(token)
             with lock:
                 pending[0] -= 1
                 finished = pending[0] == 0
@@ -596,7 +668,10 @@ def command_run(args):
 
     for rank, test in enumerate(tests):
         put(-1e9 + rank, ("baseline", test))
-    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for row in selected:
+        if row["test"] in shared:
+            put(-shared[row["test"]], ("mutant", row))
+    threads = [threading.Thread(target=worker, args=(index,)) for index in range(args.jobs)]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -719,6 +794,8 @@ def main():
     run.add_argument("--timeout-factor", type=float, default=4.0)
     run.add_argument("--baseline-timeout", type=float, default=1800.0)
     run.add_argument("--jobs", type=int, default=1, help="mutants run side by side")
+    run.add_argument("--make-args", nargs="*", default=[], help="variables added to each copy's make command")
+    run.add_argument("--baseline-results", help="folder of NAME.pass and NAME.fail files of tests already run")
 
     apply = commands.add_parser("apply", parents=[common], help="write the mutated file of one row")
     apply.add_argument("--id", required=True)

@@ -166,6 +166,9 @@ TB_FLAGS = --cc --exe --main --timing --assert --timescale 1ps/1ps --no-sched-ze
   --x-initial unique -Irtl/include --verilate-jobs $(TB_BUILD_JOBS) $(TB_SPLIT_FLAGS) $(TB_COVERAGE_FLAGS)
 
 # C++ BUILD
+# Under a job server the compiles take its slots, and alone TB_BUILD_JOBS.
+tb_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TB_BUILD_JOBS))
+
 # Every .cpp file is compiled on its own, so that make spreads the model over
 # TB_BUILD_JOBS cores. Verilator inlines the test tasks into one coroutine of
 # the bench module, which no split option divides, and gcc spends most of the
@@ -195,7 +198,7 @@ $(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*)
 	@echo "building tb_$* in $(@D)"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb $(TB_SOURCES_$*) $(TB_RTL_ARGS_$*) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
-	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_$*.mk -j$(TB_BUILD_JOBS) $(call tb_bench_opt,$*) Vtb \
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_$*.mk $(tb_jobs) $(call tb_bench_opt,$*) Vtb \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL: tb_$* build"; exit 1; }
 	@touch $@
 
@@ -255,7 +258,14 @@ TB_CI_JOBS ?= 2
 TB_KNOWN := dv/tb/known_failures.txt
 TB_CI_LOGS := $(TB_DIR)/ci_logs
 TB_ALL_RETIRE = $(patsubst $(TB_PROG_DIR)/%.commits,$(TB_DIR)/retire/%.rt,$(wildcard $(TB_PROG_DIR)/*.commits))
-TB_CI_RUNS = $(shell grep -v -E '^[[:space:]]*(\#|$$)' $(TB_CI_LIST) 2>/dev/null | awk '{print $$1 "_" $$2}')
+TB_CI_LISTED = $(shell grep -v -E '^[[:space:]]*(\#|$$)' $(TB_CI_LIST) 2>/dev/null | awk '{print $$1 "_" $$2}')
+# The runs that took the most processor time in the last measurement are
+# started first, so that none of them is left running alone at the end.
+TB_CI_FIRST := cmp_drop_56 cmp_random_61 cmp_random_62 cmp_adjacent_55 cmp_ranges_54 cmp_address_actions_51 \
+  cfg_random_87 cfg_random_92 cfg_random_88 bandwidth_axi_33 cmp_trigger_status_53 cfg_random_91 \
+  cfg_random_89 disable_during_drop_25 cfg_while_enabled_21 cfg_random_93
+TB_CI_RUNS = $(foreach run,$(TB_CI_FIRST),$(filter $(run),$(TB_CI_LISTED))) \
+  $(filter-out $(TB_CI_FIRST),$(TB_CI_LISTED))
 tb_ci_test = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
 tb_ci_seed = $(lastword $(subst _, ,$(1)))
 tb_ci_bench = $(if $(filter enc_%,$(1)),enc,top)
@@ -275,9 +285,9 @@ tb-ci: $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_enc$(TB_OBJ_SUFFIX)/V
 	@passed=0; failed=0; known=0; \
 	while read -r test seed; do \
 	  case "$$test" in ''|'#'*) continue;; esac; \
-	  result=$$(cat $(TB_CI_LOGS)/$${test}_$${seed}.result 2>/dev/null || echo "$$test $$seed fail"); \
+	  result=$$(cut -d' ' -f3 $(TB_CI_LOGS)/$${test}_$${seed}.result 2>/dev/null || echo fail); \
 	  case "$$result" in \
-	    *pass) passed=$$((passed + 1));; \
+	    pass) passed=$$((passed + 1));; \
 	    *) if grep -q -E "^$$test $$seed " $(TB_KNOWN) 2>/dev/null; then \
 	         echo "KNOWN FAILURE: $$test $$seed (listed in $(TB_KNOWN))"; known=$$((known + 1)); \
 	       else \
@@ -295,13 +305,17 @@ tb-ci-results: $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_enc$(TB_OBJ_S
 
 # The retire traces are all made first, because two runs that share a
 # program would otherwise write its trace at the same time.
+# A result line gives the run's wall time and the processor time of the
+# simulation and the model checks together.
 $(TB_CI_LOGS)/%.result: $$(TB_DIR)/obj_$$(call tb_ci_bench,$$*)$$(TB_OBJ_SUFFIX)/Vtb $$(TB_ALL_RETIRE)
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-run \
 	  TEST=$(call tb_ci_test,$*) SEED=$(call tb_ci_seed,$*) < /dev/null > $(TB_CI_LOGS)/$*.log 2>&1; \
 	then result=pass; else result=fail; fi; \
-	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result" > $@; \
-	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result ($$(( $$(date +%s) - start )) s)"
+	cpu=$$(times | awk 'END { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
+	  printf "%d", user[1] * 60 + user[2] + system[1] * 60 + system[2] }'); \
+	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result $$(( $$(date +%s) - start )) s $$cpu s cpu" > $@; \
+	cat $@
 
 # Every encoder-level test of the CI list, one after the other.
 .PHONY: tb-enc
