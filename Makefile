@@ -123,8 +123,9 @@ ci-step-%:
 	if $(CI_NICE_$*) $(MAKE) --no-print-directory $(or $(CI_TARGET_$*),$*) $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; \
 	then result=pass; else result=FAIL; fi; \
 	seconds=$$(( $$(date +%s) - start )); \
-	cpu=$$(times | awk 'END { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
-	  printf "%d", user[1] * 60 + user[2] + system[1] * 60 + system[2] }'); \
+	times > $(CI_DIR)/$*.cpu; \
+	cpu=$$(awk 'END { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	  printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $(CI_DIR)/$*.cpu); \
 	printf '%-12s %-5s %5d s %6d s cpu\n' $* $$result $$seconds $$cpu > $(CI_DIR)/$*.time; \
 	echo "ci: $* $$result in $$seconds s, $$cpu s cpu (log $(CI_DIR)/$*.log)"; \
 	if [ $$result = FAIL ]; then tail -30 $(CI_DIR)/$*.log; fi

@@ -312,8 +312,9 @@ $(TB_CI_LOGS)/%.result: $$(TB_DIR)/obj_$$(call tb_ci_bench,$$*)$$(TB_OBJ_SUFFIX)
 	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-run \
 	  TEST=$(call tb_ci_test,$*) SEED=$(call tb_ci_seed,$*) < /dev/null > $(TB_CI_LOGS)/$*.log 2>&1; \
 	then result=pass; else result=fail; fi; \
-	cpu=$$(times | awk 'END { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
-	  printf "%d", user[1] * 60 + user[2] + system[1] * 60 + system[2] }'); \
+	times > $@.cpu; \
+	cpu=$$(awk 'END { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	  printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $@.cpu); \
 	echo "$(call tb_ci_test,$*) $(call tb_ci_seed,$*) $$result $$(( $$(date +%s) - start )) s $$cpu s cpu" > $@; \
 	cat $@
 
