@@ -639,8 +639,9 @@ def command_run(args):
             if job is None:
                 return
             kind, item = job
-            token = slots.take(free=index == 0)
+            token = None
             try:
+                token = slots.take(free=index == 0)
                 if kind == "baseline":
                     elapsed = baseline(item)
                     for row in selected:
@@ -653,7 +654,11 @@ def command_run(args):
             except Exception as error:
                 print("%s %s: %s" % (kind, item if kind == "baseline" else item["id"], error), flush=True)
                 if kind == "baseline":
+                    # Its mutants are still queued, so that each is reported as no-baseline.
                     failed_baseline.add(item)
+                    for row in selected:
+                        if row["test"] == item:
+                            put(0.0, ("mutant", row))
                 else:
                     with lock:
                         results.append((item, None, "error", 0.0))
