@@ -77,6 +77,12 @@ CI_CORES := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(CI_CORES)
 CI_DIR := $(BUILD_DIR)/ci
 CI_RESULTS := $(CI_DIR)/results
+# Unit benches are built on one slot each and without optimization. Their
+# runs take a second or less, and gcc spends most of an -Os build on the
+# bench's own test code. The make command line carries the flags into the
+# makefile that Verilator writes. The mutant copies are built the same way,
+# so that the unit tests' results can stand in for their unchanged runs.
+UNIT_BUILD_ARGS := JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 CI_TARGET_test := ci-test
 CI_TARGET_units := ci-units
 CI_TARGET_coverage := coverage-report
@@ -89,13 +95,6 @@ CI_AFTER_mutants-ci := units
 # The mutants are off the longest path, so they yield the processor to the
 # proofs and the bench builds whenever a tool runs more threads than slots.
 CI_NICE_mutants-ci := nice -n 10
-
-# Unit benches are built on one slot each and without optimization. Their
-# runs take a second or less, and gcc spends most of an -Os build on the
-# bench's own test code. The make command line carries the flags into the
-# makefile that Verilator writes. The mutant copies are built the same way,
-# so that the unit tests' results can stand in for their unchanged runs.
-UNIT_BUILD_ARGS := JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 ci:
 	@rm -rf $(CI_DIR)
