@@ -254,7 +254,7 @@ tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 # A run always leaves a result file, and the summary judges them afterwards.
 # Run alone, tb-ci takes TB_CI_JOBS slots. Under make -j it shares the
 # caller's.
-TB_CI_JOBS ?= 2
+TB_CI_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TB_KNOWN := dv/tb/known_failures.txt
 TB_CI_LOGS := $(TB_DIR)/ci_logs
 TB_ALL_RETIRE = $(patsubst $(TB_PROG_DIR)/%.commits,$(TB_DIR)/retire/%.rt,$(wildcard $(TB_PROG_DIR)/*.commits))
