@@ -259,8 +259,8 @@ TB_KNOWN := dv/tb/known_failures.txt
 TB_CI_LOGS := $(TB_DIR)/ci_logs
 TB_ALL_RETIRE = $(patsubst $(TB_PROG_DIR)/%.commits,$(TB_DIR)/retire/%.rt,$(wildcard $(TB_PROG_DIR)/*.commits))
 TB_CI_LISTED = $(shell grep -v -E '^[[:space:]]*(\#|$$)' $(TB_CI_LIST) 2>/dev/null | awk '{print $$1 "_" $$2}')
-# The runs that took the most processor time in the last measurement are
-# started first, so that none of them is left running alone at the end.
+# The runs that took the most processor time when measured are started
+# first, so that none of them is left running alone at the end.
 TB_CI_FIRST := cmp_drop_56 cmp_random_61 cmp_random_62 cmp_adjacent_55 cmp_ranges_54 cmp_address_actions_51 \
   cfg_random_87 cfg_random_92 cfg_random_88 bandwidth_axi_33 cmp_trigger_status_53 cfg_random_91 \
   cfg_random_89 disable_during_drop_25 cfg_while_enabled_21 cfg_random_93
@@ -304,9 +304,9 @@ tb-ci-results: $(TB_DIR)/obj_top$(TB_OBJ_SUFFIX)/Vtb $(TB_DIR)/obj_enc$(TB_OBJ_S
   $(addprefix $(TB_CI_LOGS)/,$(addsuffix .result,$(TB_CI_RUNS)))
 
 # The retire traces are all made first, because two runs that share a
-# program would otherwise write its trace at the same time.
-# A result line gives the run's wall time and the processor time of the
-# simulation and the model checks together.
+# program would otherwise write its trace at the same time. A result line
+# gives the run's wall time and the processor time of the simulation and
+# the model checks together.
 $(TB_CI_LOGS)/%.result: $$(TB_DIR)/obj_$$(call tb_ci_bench,$$*)$$(TB_OBJ_SUFFIX)/Vtb $$(TB_ALL_RETIRE)
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-run \
