@@ -228,7 +228,7 @@ formal: formal-fifo $(filter-out formal-fifo,$(FORMAL_ALL))
 # slot, and the unit tests' results stand in for the unchanged runs, which
 # leaves tb-enc as the one baseline that the runner makes itself.
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder backend
+MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder backend sync frontend regs
 MUTANT_JOBS ?= $(CI_CORES)
 MUTANT_MAKE_ARGS ?=
 MUTANT_BASELINES ?=
@@ -262,14 +262,30 @@ coverage:
 	$(MAKE) --no-print-directory tb-ci COVERAGE=1
 	$(MAKE) --no-print-directory coverage-report
 
-coverage-report:
+# The packer bench is the one place where a pad request meets a carry of
+# more than 24 bytes with no beat offered, because the encoder's packer
+# decides each FIFO word a cycle ahead. Its seeds run again with coverage
+# counters and join the merge.
+COVERAGE_UNIT_DATA = $(foreach seed,$(UNIT_PACKER_SEEDS),$(BUILD_DIR)/unit/packer_cov/seed_$(seed).dat)
+
+.PHONY: coverage-unit-packer
+
+coverage-unit-packer:
+	@rm -f $(COVERAGE_UNIT_DATA)
+	$(MAKE) --no-print-directory unit-packer UNIT_PACKER_COVERAGE=1 $(UNIT_BUILD_ARGS)
+
+coverage-report: coverage-unit-packer
 	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/summary.txt
 	@missing=0; \
 	for run in $(TB_CI_RUNS); do \
 	  test -s $(COVERAGE_DATA)/$$run.dat || { echo "FAIL: no coverage data of $$run"; missing=1; }; \
 	done; \
+	for data in $(COVERAGE_UNIT_DATA); do \
+	  test -s $$data || { echo "FAIL: no coverage data $$data"; missing=1; }; \
+	done; \
 	test -n "$(TB_CI_RUNS)" -a $$missing -eq 0
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(addprefix $(COVERAGE_DATA)/,$(addsuffix .dat,$(TB_CI_RUNS)))
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(addprefix $(COVERAGE_DATA)/,$(addsuffix .dat,$(TB_CI_RUNS))) \
+	  $(COVERAGE_UNIT_DATA)
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat > /dev/null
 	$(PYTHON) scripts/coverage_report.py --root rtl/ --min $(COVERAGE_MIN) \
