@@ -262,6 +262,21 @@ jump-target cache in that cycle.
   order. While the slot is full the former is busy with the pass ahead of
   it, and it takes the slot as soon as it finishes, so the former never
   waits on the stages. Its load enable is the slot's own valid flop.
+- The entry register of s1 (206 bits) loads on ``evq_pop``. The pass
+  selection is too deep for that enable, so the barrier and last flags of
+  the pass in s1 are held in flops. They are selected a cycle ahead, from
+  the queue head when a new entry is loaded and from the lanes not yet
+  sent when the entry moves to its next pass. ``evq_pop`` is then a few
+  gates on flops and on the queues' head valid. The checker compares both
+  flags with the pass selection while s1 holds an entry.
+- The former's pass registers (557 bits) load on ``former_ready``.
+  The former keeps four things about its window in flops: whether a
+  packet is left, whether the next beat ends the pass, the bytes not yet
+  sent, and whether an aligned barrier waits behind the head. They are
+  set from the pass as it loads and updated with every beat, so
+  ``former_ready`` no longer passes through the packet window. The
+  checker holds each flag against the window's own result in every cycle
+  in which a pass is held.
 - The packer takes a beat while its carry holds at most 16 bytes. An
   aligned beat, or any beat after a flush, also needs the next frame to
   start within the carry's first half, which after an odd number of words
@@ -342,12 +357,26 @@ with 65% of the core period outside the unit on every boundary port.
 result (``make synth-enc_back``)            measured  design rule
 ==========================================  ========  ===========
 worst setup slack, slow corner              292.8 ps  250 ps
+worst setup slack, fast corner              444.0 ps  0 ps
 worst hold slack, slow and fast corners     33.3 ps   0 ps
-cells, macros not counted                   39,666
+cells, macros not counted                   40,242
 ==========================================  ========  ===========
 
 The worst setup path runs from ``me_push`` into the main queue's write
 pointer.
+
+We timed the two wide enables in the same netlist, before and after they
+were moved onto flops. Each is the net that selects the hold path of the
+load muxes in front of its register, and its slack is that of the worst
+path through the net to those flops at the slow corner. Levels count the
+gates from the launching flop to the net, not counting buffers.
+
+================  =====  ==============  =============  ============  ===========
+enable            flops  levels before   levels after   slack before  slack after
+================  =====  ==============  =============  ============  ===========
+``evq_pop``       206    11              3              746.3 ps      880.6 ps
+``former_ready``  557    16              3              396.2 ps      1186.5 ps
+================  =====  ==============  =============  ============  ===========
 
 Front-end credits and unit boundary
 -----------------------------------

@@ -1,3 +1,39 @@
+// FORMER CHECKER
+module sbt_former_sva (
+    input logic clk_core,
+    input logic rst_core_n,
+    input logic valid_s5,
+    input logic have_s5,
+    input logic finish_s5,
+    input logic have0,
+    input logic done0,
+    input logic have1,
+    input logic fit1,
+    input logic have2,
+    input logic fit2,
+    input logic [3:0] total_s5,
+    input logic [3:0] next_q
+);
+
+  default clocking cb @(posedge clk_core);
+  endclocking
+  default disable iff (!rst_core_n);
+
+  // The window must agree with the step flags held in flops
+  logic window_finish;
+  assign window_finish = (!have0 || done0) && (!have1 || fit1) && (!have2 || fit2) &&
+      ({1'b0, total_s5} <= {1'b0, next_q} + 5'd3);
+
+  former_have_flag :
+  assert property (valid_s5 |-> have_s5 == have0);
+  former_finish_flag :
+  assert property (valid_s5 |-> finish_s5 == window_finish);
+
+  cover_finish_later_beat :
+  cover property (valid_s5 && finish_s5 && next_q != 4'd0);
+
+endmodule
+
 // PACKER CHECKER
 module sbt_packer_sva (
     input logic clk_core,
@@ -76,6 +112,11 @@ module sbt_backend_sva (
     input logic advance,
     input logic former_ready,
     input logic skid_valid,
+    input logic valid_s1,
+    input logic [3:0] lanes_s1,
+    input logic [3:0] has_barrier_s1,
+    input logic barrier_s1,
+    input logic last_s1,
     input logic valid_s4,
     input logic pass_load,
     input logic pass_first,
@@ -173,6 +214,12 @@ module sbt_backend_sva (
   skid_ahead_of_s4 :
   assert property (skid_valid && former_ready && !fabric_reset |-> pass_load);
 
+  // Registered flags of the pass in s1
+  s1_last_flag :
+  assert property (valid_s1 |-> last_s1 == lanes_s1[3]);
+  s1_barrier_flag :
+  assert property (valid_s1 |-> barrier_s1 == ((lanes_s1 & has_barrier_s1) != 4'd0));
+
   // Passes
   former_takes_pass :
   assert property (pass_load |-> former_ready);
@@ -224,6 +271,24 @@ module sbt_backend_sva (
 
 endmodule
 
+// The back-end unit bench replaces the former with a recorder of the same
+// name, so this checker is bound at the unit that holds the real one.
+bind sbt_enc_back sbt_former_sva u_former_sva (
+    .clk_core(clk_core),
+    .rst_core_n(rst_core_n),
+    .valid_s5(u_backend.u_former.sbt_former_valid_s5),
+    .have_s5(u_backend.u_former.sbt_former_have_s5),
+    .finish_s5(u_backend.u_former.sbt_former_finish_s5),
+    .have0(u_backend.u_former.sbt_former_have0),
+    .done0(u_backend.u_former.sbt_former_done0),
+    .have1(u_backend.u_former.sbt_former_have1),
+    .fit1(u_backend.u_former.sbt_former_fit1),
+    .have2(u_backend.u_former.sbt_former_have2),
+    .fit2(u_backend.u_former.sbt_former_fit2),
+    .total_s5(u_backend.u_former.sbt_former_total_s5),
+    .next_q(u_backend.u_former.sbt_former_next_q)
+);
+
 bind sbt_packer sbt_packer_sva u_packer_sva (
     .clk_core(clk_core),
     .rst_core_n(rst_core_n),
@@ -252,6 +317,11 @@ bind sbt_backend sbt_backend_sva u_backend_sva (
     .advance(sbt_be_advance),
     .former_ready(sbt_be_former_ready),
     .skid_valid(sbt_be_skid_valid),
+    .valid_s1(sbt_be_valid_s1),
+    .lanes_s1(sbt_be_lanes_s1),
+    .has_barrier_s1(sbt_be_has_barrier_s1),
+    .barrier_s1(sbt_be_barrier_s1),
+    .last_s1(sbt_be_last_s1),
     .valid_s4(sbt_be_valid_s4),
     .pass_load(sbt_be_pass_load),
     .pass_first(sbt_be_pass_first),

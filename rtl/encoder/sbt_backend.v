@@ -103,9 +103,9 @@ module sbt_backend (
   reg sbt_be_valid_s2;
   reg sbt_be_valid_s3;
   reg sbt_be_valid_s4;
-  reg [SBT_LANES-1:0] sbt_be_lanes_s1;
+  wire [SBT_LANES-1:0] sbt_be_lanes_s1;
   reg sbt_be_barrier_s1;  // the pass holds a barrier lane
-  wire sbt_be_last_s1 = sbt_be_lanes_s1[SBT_LANES-1];
+  reg sbt_be_last_s1;  // the pass ends the entry
 
   assign sbt_be_advance = !fabric_reset && (!sbt_be_valid_s4 || !sbt_be_skid_valid);
   assign sbt_be_pass_load = !fabric_reset && (sbt_be_skid_valid || sbt_be_valid_s4) && sbt_be_former_ready;
@@ -142,22 +142,49 @@ module sbt_backend (
 
   // PASS SELECTION
   // The pass takes the next lanes in program order and stops before a lane
-  // that would make a third compression or a second barrier.
+  // that would make a third compression or a second barrier. The result is
+  // {barrier, lanes}.
+  function [SBT_LANES:0] pass_select;
+    input [CTRL_W-1:0] ctrl;
+    input [SBT_LANES-1:0] sent;
+    reg [2:0] code;
+    reg [1:0] tgt;
+    reg has_barrier;
+    reg compress;
+    reg [1:0] count;
+    reg open;
+    integer i;
+    begin
+      pass_select = {(SBT_LANES + 1) {1'b0}};
+      count = 2'd0;
+      open = 1'b1;
+      for (i = 0; i < SBT_LANES; i = i + 1) begin
+        code = ctrl[i*SBT_ML_W+SBT_ML_BARRIER+:3];
+        tgt = ctrl[i*SBT_ML_W+SBT_ML_TGT+:2];
+        has_barrier = code != SBT_BAR_NONE;
+        compress = code == SBT_BAR_TRAP || code == SBT_BAR_STOP || code == SBT_BAR_OVF ||
+            tgt == SBT_TGT_ADDR || tgt == SBT_TGT_INDIRECT;
+        if (!sent[i]) begin
+          if ((compress && count == 2'd2) || (has_barrier && pass_select[SBT_LANES])) open = 1'b0;
+          if (open) begin
+            pass_select[i] = 1'b1;
+            count = count + {1'b0, compress};
+            pass_select[SBT_LANES] = pass_select[SBT_LANES] || has_barrier;
+          end
+        end
+      end
+    end
+  endfunction
+
   reg [SBT_LANES*3-1:0] sbt_be_barrier_code_s1;
   reg [SBT_LANES*2-1:0] sbt_be_tgt_s1;
   reg [SBT_LANES-1:0] sbt_be_tsel_s1;
   reg [SBT_LANES-1:0] sbt_be_point_s1;  // compresses its barrier address
   reg [SBT_LANES-1:0] sbt_be_compress_s1;
   reg [SBT_LANES-1:0] sbt_be_has_barrier_s1;
-  reg [1:0] sbt_be_compress_count;
-  reg sbt_be_open;
   integer s;
 
   always @(*) begin
-    sbt_be_lanes_s1 = {SBT_LANES{1'b0}};
-    sbt_be_compress_count = 2'd0;
-    sbt_be_barrier_s1 = 1'b0;
-    sbt_be_open = 1'b1;
     for (s = 0; s < SBT_LANES; s = s + 1) begin
       sbt_be_barrier_code_s1[s*3+:3] = sbt_be_ctrl_s1[s*SBT_ML_W+SBT_ML_BARRIER+:3];
       sbt_be_tgt_s1[s*2+:2] = sbt_be_ctrl_s1[s*SBT_ML_W+SBT_ML_TGT+:2];
@@ -167,16 +194,41 @@ module sbt_backend (
           sbt_be_barrier_code_s1[s*3+:3] == SBT_BAR_STOP || sbt_be_barrier_code_s1[s*3+:3] == SBT_BAR_OVF;
       sbt_be_compress_s1[s] = sbt_be_point_s1[s] || sbt_be_tgt_s1[s*2+:2] == SBT_TGT_ADDR ||
           sbt_be_tgt_s1[s*2+:2] == SBT_TGT_INDIRECT;
-      if (!sbt_be_sent_s1[s]) begin
-        if ((sbt_be_compress_s1[s] && sbt_be_compress_count == 2'd2) ||
-            (sbt_be_has_barrier_s1[s] && sbt_be_barrier_s1)) begin
-          sbt_be_open = 1'b0;
-        end
-        if (sbt_be_open) begin
-          sbt_be_lanes_s1[s] = 1'b1;
-          sbt_be_compress_count = sbt_be_compress_count + {1'b0, sbt_be_compress_s1[s]};
-          sbt_be_barrier_s1 = sbt_be_barrier_s1 || sbt_be_has_barrier_s1[s];
-        end
+    end
+  end
+
+  // The barrier bit of this pass is read from its flop instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SBT_LANES:0] sbt_be_select_s1 = pass_select(sbt_be_ctrl_s1, sbt_be_sent_s1);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sbt_be_lanes_s1 = sbt_be_select_s1[SBT_LANES-1:0];
+
+  // Next pass flags
+  // The barrier and last flags of the pass in s1 are worked out a cycle
+  // ahead and held in flops, because evq_pop loads the 206-bit entry and
+  // must stay off the pass selection.
+  wire [SBT_LANES:0] sbt_be_select_new = pass_select(
+      evq_entry[SBT_ME_LANES+:CTRL_W], {SBT_LANES{1'b0}}
+  );
+  wire [SBT_LANES:0] sbt_be_select_next = pass_select(
+      sbt_be_ctrl_s1, sbt_be_sent_s1 | sbt_be_lanes_s1
+  );
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_be_barrier_s1 <= 1'b0;
+      sbt_be_last_s1 <= 1'b0;
+    end else if (fabric_reset) begin
+      sbt_be_barrier_s1 <= 1'b0;
+      sbt_be_last_s1 <= 1'b0;
+    end else if (sbt_be_advance) begin
+      if (!sbt_be_valid_s1 || (sbt_be_go_s1 && sbt_be_last_s1)) begin
+        sbt_be_barrier_s1 <= sbt_be_select_new[SBT_LANES];
+        sbt_be_last_s1 <= sbt_be_select_new[SBT_LANES-1];
+      end else if (sbt_be_go_s1) begin
+        sbt_be_barrier_s1 <= sbt_be_select_next[SBT_LANES];
+        sbt_be_last_s1 <= sbt_be_select_next[SBT_LANES-1];
       end
     end
   end

@@ -83,6 +83,8 @@ module sbt_former (
   localparam ADDR48_W = SBT_BE_VA48;
   localparam [SBT_BE_LEN_W-1:0] BEAT_LIMIT = SBT_BE_BEAT_BYTES;
   localparam BEAT_INFO_W = SBT_BE_BEAT_W + SBT_BE_BEAT_CNT_W + 2;  // data, count, align, flush
+  localparam REMAIN_W = SBT_BE_LEN_W + 4;  // bytes of every candidate of a pass
+  localparam [REMAIN_W-1:0] REMAIN_LIMIT = SBT_BE_BEAT_BYTES;
 
   // Low bytes of a value, the rest cleared
   function [SBT_ADDR_W-1:0] low_bytes;
@@ -530,6 +532,10 @@ module sbt_former (
   reg [SBT_LANES-1:0] sbt_former_map_first_s5;
   reg [SBT_LANES*LATER_W-1:0] sbt_former_map_nibble_s5;
   reg [TGT_W-1:0] sbt_former_tgt_s5[0:SBT_BE_LANES-1];
+  reg sbt_former_have_s5;  // a packet is left
+  reg sbt_former_finish_s5;  // the next beat ends the pass
+  reg sbt_former_bar_ahead_s5;  // an aligned barrier waits behind the head
+  reg [REMAIN_W-1:0] sbt_former_remain_s5;  // bytes not yet sent
 
   // Next packet in order and the slice of it already sent
   reg [SBT_BE_PKT_IDX_W-1:0] sbt_former_next_q;
@@ -625,14 +631,14 @@ module sbt_former (
   wire sbt_former_fit2 = sbt_former_fit1 && sbt_former_have2 && !sbt_former_palign[2] && (sbt_former_end2 <= BEAT_LIMIT);
   wire [SBT_BE_PKT_IDX_W-1:0] sbt_former_next = sbt_former_next_q + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_have0 && sbt_former_done0} +
       {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_fit1} + {{(SBT_BE_PKT_IDX_W - 1) {1'b0}}, sbt_former_fit2};
-  wire [SBT_BE_PKT_IDX_W:0] sbt_former_after = {1'b0, sbt_former_next_q} + 5'd3;
+  wire sbt_former_slicing = sbt_former_have0 && !sbt_former_done0;
+  wire [SBT_BE_BEAT_CNT_W-1:0] sbt_former_count = sbt_former_take0 +
+      (sbt_former_fit1 ? sbt_former_plen[1][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}) +
+      (sbt_former_fit2 ? sbt_former_plen[2][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}});
 
-  // The pass ends in this beat when every packet in the three-packet window
-  // goes out and nothing lies past it. This keeps the adder of the next
-  // index off the path to former_ready.
-  wire sbt_former_finish = (!sbt_former_have0 || sbt_former_done0) && (!sbt_former_have1 || sbt_former_fit1) &&
-      (!sbt_former_have2 || sbt_former_fit2) && ({1'b0, sbt_former_total_s5} <= sbt_former_after);
-  wire sbt_former_emit = sbt_former_have0 || (sbt_former_finish && sbt_former_flush_s5);
+  // The step and the end of the pass come from flops, so former_ready and
+  // the pass register enables stay off the packet window.
+  wire sbt_former_emit = sbt_former_have_s5 || (sbt_former_finish_s5 && sbt_former_flush_s5);
   wire sbt_former_step = sbt_former_valid_s5 && (!sbt_former_emit || !sbt_former_skid_valid);
 
   // BEAT DATA
@@ -646,11 +652,9 @@ module sbt_former (
   wire [BEAT_INFO_W-1:0] sbt_former_beat = {
     sbt_former_head | (sbt_former_fit1 ? sbt_former_place1 : {SBT_BE_BEAT_W{1'b0}}) |
         (sbt_former_fit2 ? sbt_former_place2 : {SBT_BE_BEAT_W{1'b0}}),
-    sbt_former_take0 +
-        (sbt_former_fit1 ? sbt_former_plen[1][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}) +
-        (sbt_former_fit2 ? sbt_former_plen[2][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}),
+    sbt_former_count,
     sbt_former_palign[0] && (sbt_former_slice_q == 2'd0),
-    sbt_former_finish && sbt_former_flush_s5
+    sbt_former_finish_s5 && sbt_former_flush_s5
   };
 
   // REGISTERS
@@ -660,7 +664,7 @@ module sbt_former (
   wire sbt_former_flush_s4 = pass_flush && pass_last;
   wire sbt_former_busy_s4 = (sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}}) || sbt_former_flush_s4;
 
-  assign former_ready = !sbt_former_valid_s5 || (sbt_former_step && sbt_former_finish);
+  assign former_ready = !sbt_former_valid_s5 || (sbt_former_step && sbt_former_finish_s5);
   assign former_idle  = !sbt_former_valid_s5 && !beat_valid && !sbt_former_skid_valid;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -678,16 +682,63 @@ module sbt_former (
         sbt_former_next_q   <= {SBT_BE_PKT_IDX_W{1'b0}};
         sbt_former_slice_q  <= 2'd0;
       end else if (sbt_former_step) begin
-        if (sbt_former_finish) begin
+        if (sbt_former_finish_s5) begin
           sbt_former_valid_s5 <= 1'b0;
         end
-        if (sbt_former_have0 && !sbt_former_done0) begin
+        if (sbt_former_slicing) begin
           sbt_former_slice_q <= sbt_former_slice_q + 2'd1;
         end else begin
           sbt_former_slice_q <= 2'd0;
           sbt_former_next_q  <= sbt_former_next;
         end
       end
+    end
+  end
+
+  // WINDOW STATE OF THE NEXT BEAT
+  // The next beat ends the pass when at most three packets and 16 bytes are
+  // left and no aligned barrier waits behind the head, because an aligned
+  // barrier always starts a beat of its own.
+  reg [REMAIN_W-1:0] sbt_former_remain_s4;
+  integer k;
+
+  always @(*) begin
+    sbt_former_remain_s4 = {REMAIN_W{1'b0}};
+    for (k = 0; k < SBT_BE_CANDS; k = k + 1) begin
+      sbt_former_remain_s4 = sbt_former_remain_s4 +
+          ({{(REMAIN_W - SBT_BE_LEN_W) {1'b0}}, sbt_former_len_s4[k]} & {REMAIN_W{sbt_former_cvalid_s4[k]}});
+    end
+  end
+
+  wire sbt_former_bar_ahead_s4 = sbt_former_cvalid_s4[SBT_BE_CAND_BAR] && sbt_former_aligned_s4 &&
+      (sbt_former_rank_s4[SBT_BE_CAND_BAR*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] != {SBT_BE_PKT_IDX_W{1'b0}});
+  wire sbt_former_finish_s4 = (sbt_former_total_s4 <= 4'd3) && (sbt_former_remain_s4 <= REMAIN_LIMIT) &&
+      !sbt_former_bar_ahead_s4;
+
+  wire [SBT_BE_PKT_IDX_W-1:0] sbt_former_next_at = sbt_former_slicing ? sbt_former_next_q : sbt_former_next;
+  wire [REMAIN_W-1:0] sbt_former_remain_step = sbt_former_remain_s5 -
+      {{(REMAIN_W - SBT_BE_BEAT_CNT_W) {1'b0}}, sbt_former_count};
+  wire sbt_former_bar_ahead_step = sbt_former_bar_ahead_s5 &&
+      (sbt_former_next_at != sbt_former_rank_s5[SBT_BE_CAND_BAR*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W]);
+  wire sbt_former_finish_step = ({1'b0, sbt_former_total_s5} <= {1'b0, sbt_former_next_at} + 5'd3) &&
+      (sbt_former_remain_step <= REMAIN_LIMIT) && !sbt_former_bar_ahead_step;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_former_have_s5 <= 1'b0;
+      sbt_former_finish_s5 <= 1'b0;
+      sbt_former_bar_ahead_s5 <= 1'b0;
+      sbt_former_remain_s5 <= {REMAIN_W{1'b0}};
+    end else if (former_ready) begin
+      sbt_former_have_s5 <= sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}};
+      sbt_former_finish_s5 <= sbt_former_finish_s4;
+      sbt_former_bar_ahead_s5 <= sbt_former_bar_ahead_s4;
+      sbt_former_remain_s5 <= sbt_former_remain_s4;
+    end else if (sbt_former_step) begin
+      sbt_former_have_s5 <= sbt_former_next_at < sbt_former_total_s5;
+      sbt_former_finish_s5 <= sbt_former_finish_step;
+      sbt_former_bar_ahead_s5 <= sbt_former_bar_ahead_step;
+      sbt_former_remain_s5 <= sbt_former_remain_step;
     end
   end
 
