@@ -207,3 +207,71 @@ stock flow, in the same way.
      - medium
      - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded at 0.5 to 2 and bounded over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
      - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets)
+
+Closure review
+--------------
+
+Before the release, the landed RTL, benches, proofs and mutant table were
+read against the requirements once more. Each row below is a case that
+the design or its verification did not yet handle, with the change and
+the run that now covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The FIFO's write valid, which leaves a flop in the other layout unit, reached the free count through the subtraction, because synthesis folded the select back into it. The path kept 53.3 ps of setup slack at the slow corner, short of the 250 ps margin.
+     - medium
+     - Both outcomes of a write (pointer, gray code and the free count for zero, one and two more words) are registered a cycle ahead and the valid only selects. The slot at the write pointer is stored whenever the free count shows room, so the valid stays off the macro's write gating.
+     - make synth-fabric (worst path from the valid +316.2 ps), make formal (FIFO proofs), reset_core, reset_fabric and the ratio tests
+   * - C2
+     - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
+     - medium
+     - 37 rows drawn with seed 4, at least three from each of the twelve files. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
+     - make mutants (rows M064 to M102)
+   * - C3
+     - Mutants M021, M040, M053 and M060 survived with no test or proof.
+     - medium
+     - M021 is killed by a new unit-former case (a reset with the clear held low). M040 and M060 are proved equivalent by eqy through views of their readers. M053 stays a survivor after two attempts.
+     - unit-former, make formal-eqy-m040, make formal-eqy-m060
+   * - C4
+     - The pad request against a carry above 24 bytes with no beat offered was waived, because no run of the CI list reached it.
+     - low
+     - A directed packer case reaches it behind a full FIFO, and the coverage report merges the packer bench's cover points.
+     - unit-packer, make coverage
+   * - C5
+     - The gate-level runs covered one configuration, the on-chip buffer and no backpressure.
+     - medium
+     - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
+     - make gls (gls-encoder-sv39, gls-fabric-axi)
+   * - C6
+     - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz, and it ran on while the core clock was stopped.
+     - low
+     - The tick is derived from the core clock of each test and holds while the clock is stopped, and a bench checker fails any run that breaks the limit.
+     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped and every other top-level and encoder test
+   * - C7
+     - CI took 33 minutes on 8 cores with fixed job counts, so on a 2-core machine it would have run close to its limit.
+     - medium
+     - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, and the unit tests' results reused as the mutants' unchanged runs.
+     - .ci/run on 2 and on 8 cores (README)
+   * - C8
+     - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
+     - low
+     - Each enable's condition is worked out a cycle ahead and held in flops, and the checker compares the flops with the old combinational result in every cycle.
+     - unit-backend, tb-enc, make synth-enc_back
+   * - C9
+     - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
+     - high
+     - See the trace decision checks in the testbench README.
+     - reset_fabric_trace and the shared end-of-test checks
+   * - C10
+     - Layout of the back-end block with the boundary delays of the SDC. Every input from the front end reaches its flop with a minimum input delay of 5% of the period, while the block's own clock tree adds 250 to 415 ps at the capturing flop, so about 1,700 boundary inputs each need 190 to 380 ps of hold buffers. At 45% utilization global routing failed on congestion near the pins, and at 30% the clock tree's hold repair stopped at the flow's buffer limit.
+     - high
+     - Not fixed. The boundary budget gives complementary maximum delays that allow for each block's own clock insertion, but its minimum delays do not, and changing them relaxes a constraint, so the change waits for a review of the architecture.
+     - make pnr-enc_back (README known issues)
