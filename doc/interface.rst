@@ -734,3 +734,18 @@ injected in the cycle of an admitted group, so during a drop the overflow
 marker waits while such groups are admitted back to back. Within one
 cycle the log lists a restart first, then a marker, then the group's
 decision.
+
+The testbench also logs each hart's enable as its own APB transfers set
+it, so the traced decision is judged without reference to the design. A
+group presented while CTRL.EN and the hart's HART_EN bit are set must be
+admitted or dropped, and a group presented while either is clear must be
+neither. Either outcome is legal in these windows:
+
+* from the APB transfer that changes the enable until 4 ``clk_fabric``
+  cycles and then 32 ``clk_core`` cycles after it,
+* for an enable that follows a disable, also until 32 core cycles after
+  that disable's stop marker,
+* the 32 core cycles after the core domain leaves reset, as under Resets.
+
+Every disable of an enabled hart must be followed by its stop marker,
+unless a core-domain reset comes first.

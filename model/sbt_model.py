@@ -6,7 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from sbt import bounds, compare, config, decoder, elf, encoder, records, sink  # noqa: E402
+from sbt import bounds, compare, config, decisions, decoder, elf, encoder, records, sink  # noqa: E402
 
 EXIT_MISMATCH = 1
 EXIT_USAGE = 2
@@ -41,6 +41,11 @@ def command_encode(args):
             raise SystemExit("encode needs --commits, or --records and --decisions")
         model = encoder.encode_driven(records.read_groups(args.records),
                                       records.read_decisions(args.decisions), cfg)
+        problems = model.enable_verdict.problems + model.drop_problems
+        for problem in problems:
+            print(f"error: {problem}", file=sys.stderr)
+        if problems:
+            return EXIT_MISMATCH
     _write_binary(model.output(), args.output)
     if args.triggers:
         with open(args.triggers, "w") as handle:
@@ -170,8 +175,10 @@ def command_compare(args):
     if args.triggers:
         observed = records.read_triggers(args.triggers)
         pulses = compare.compare_triggers(model.triggers, observed)
-    if not result.ok or pulses:
-        for problem in result.problems + pulses:
+    verdict = model.enable_verdict
+    decided = verdict.problems + model.drop_problems[:decisions.PROBLEMS_SHOWN]
+    if not result.ok or pulses or decided:
+        for problem in decided + result.problems + pulses:
             print(f"FAIL: hart {args.hart}, {problem}")
         return EXIT_MISMATCH
 
@@ -192,6 +199,7 @@ def command_compare(args):
         stopped = (f", and the sink stopped {result.unwritten} bytes before the end of the "
                    "model's stream" if args.full else "")
         print(f"PASS: hart {args.hart}, {checked} match the model{placed}{stopped}")
+    print(f"PASS: hart {args.hart}, {decisions.describe(verdict)}")
     return 0
 
 

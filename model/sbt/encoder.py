@@ -1,5 +1,6 @@
 from typing import NamedTuple
 
+from . import decisions as enable_decisions
 from . import isa
 from .config import (ACTION_START, ACTION_STOP, ACTION_TRIGGER, RANGE_EXCLUDE, RANGE_INCLUDE,
                      RANGE_SINGLE, Config)
@@ -463,19 +464,29 @@ class Encoder:
         self.session = False
 
     def dropped_group(self, records, cycle=0):
-        """A group dropped for overflow. Only the comparators see it."""
+        """A group dropped for overflow. Only the comparators see it.
+
+        Returns False when the group has no demand, which the ingress must
+        admit instead. A trap record that passes counts as demand, and so
+        does any record while the trace is open, because it would carry a
+        STOP or be traced.
+        """
         self.cycle = cycle
         self._session()
         hits = set()
+        demand = self.open
         for record in records:
             found = self._judge(record)
             if ACTION_START in found:
                 self.trace_on = True
+            if self.trace_on and self._passes(record):
+                demand = True
             if ACTION_STOP in found:
                 self.trace_on = False
             hits |= found
         if ACTION_TRIGGER in hits:
             self.triggers.append(cycle)
+        return demand
 
     def overflow_marker(self, cycle=0):
         self.cycle = cycle
@@ -545,12 +556,20 @@ def check_group(records, cycle):
 
 
 def encode_driven(groups, decisions, config):
-    """Encode the groups the testbench drove, following the ingress decisions."""
+    """Encode the groups the testbench drove, following the ingress decisions.
+
+    The traced or not-traced decision of each group is judged against the
+    enable changes of the log, and the verdict is kept on the encoder.
+    """
     encoder = Encoder(config)
+    encoder.enable_verdict = enable_decisions.judge(decisions)
+    encoder.drop_problems = []
+    decisions, _ = enable_decisions.split(decisions)
     index = 0
     previous_cycle = None
     previous_rank = -1
     marker_cycle = None
+    overflow_cycle = None
 
     for cycle, code in decisions:
         rank = DECISION_ORDER[code]
@@ -568,6 +587,7 @@ def encode_driven(groups, decisions, config):
         elif code == "O":
             encoder.overflow_marker(cycle)
             marker_cycle = cycle
+            overflow_cycle = cycle
         elif code == "S":
             encoder.stop_marker(cycle)
             marker_cycle = cycle
@@ -585,7 +605,11 @@ def encode_driven(groups, decisions, config):
                     raise ModelError(f"cycle {cycle}: marker in the cycle of an admitted group")
                 encoder.group(group.records, cycle, group.timebase)
             elif code == "D":
-                encoder.dropped_group(group.records, cycle)
+                # The group decided in the overflow marker's cycle is dropped
+                # whatever its demand.
+                if not encoder.dropped_group(group.records, cycle) and overflow_cycle != cycle:
+                    encoder.drop_problems.append(
+                        f"group of cycle {cycle} dropped, but it traces nothing and has no barrier")
             elif code == "N":
                 encoder.disabled_group(cycle)
 

@@ -105,7 +105,7 @@ def write_groups(groups, handle):
         write_retire(group.records, handle)
 
 
-DECISION_CODES = "ADNOSR"
+DECISION_CODES = "ADNOSREXW"
 
 
 def read_decisions(path):
@@ -116,7 +116,7 @@ def read_decisions(path):
             if not fields:
                 continue
             if len(fields) != 2 or fields[1] not in DECISION_CODES:
-                raise FormatError(f"{path}:{number}: expected <cycle> <A|D|N|O|S|R>")
+                raise FormatError(f"{path}:{number}: expected <cycle> <A|D|N|O|S|R|E|X|W>")
             decisions.append((int(fields[0]), fields[1]))
     return decisions
 

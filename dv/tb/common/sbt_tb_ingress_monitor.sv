@@ -60,10 +60,31 @@ module sbt_tb_ingress_monitor (
   int latency_notes;
   longint unsigned logged_cycle;
 
+  // The expected enable is logged at the cycle in which it is seen, not
+  // moved back, because the model judges groups against it with a window.
+  // W marks the end of the windows of the changes before it.
+  bit enable_logged;
+  bit enable_logged_valid;
+  bit window_pending;
+
   always @(negedge clk) begin
     longint unsigned cycle;
     in_drop[hart] = dropping;
-    if (open_session != session) put("", 0);
+    if (open_session != session) begin
+      put("", 0);
+      enable_logged_valid = 1'b0;
+    end
+
+    if (enable_known && (!enable_logged_valid || enable_logged != enable_expected[hart])) begin
+      put(enable_expected[hart] ? "E" : "X", core_cycle);
+      enable_logged = enable_expected[hart];
+      enable_logged_valid = 1'b1;
+      window_pending = 1'b1;
+    end
+    if (window_pending && !enable_window[hart]) begin
+      put("W", core_cycle);
+      window_pending = 1'b0;
+    end
 
     if (rst_n !== 1'b1) begin
       if (presented_cycles[hart].size() != 0)

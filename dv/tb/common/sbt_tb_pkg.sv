@@ -54,6 +54,11 @@ package sbt_tb_pkg;
   longint unsigned latency_low[MAX_HARTS] = '{default: '1};
   longint unsigned latency_high[MAX_HARTS];
 
+  // Hart enables as the bench's own APB writes set them
+  bit enable_known;  // set by a bench that tracks them
+  bit enable_expected[MAX_HARTS];
+  bit enable_window[MAX_HARTS];  // a change may still be on its way
+
   // Buffer port, kept by the bound buffer monitor
   longint unsigned buffer_meetings;  // window reads next to a funnel write of the word
 

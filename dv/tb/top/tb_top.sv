@@ -339,6 +339,89 @@ module tb_top;
     if (fabric_reset_edges > 1 && pready === 1'b1) fail("PREADY high during the fabric reset");
   end
 
+  // EXPECTED HART ENABLES
+  // Taken from the bench's own APB transfers, so that the model can judge
+  // whether a group should have been traced without asking the design. A
+  // transfer refused with PSLVERR changes nothing, and the refusal rules
+  // are judged by the configuration tests. After each change the window in
+  // which either decision is legal closes 4 fabric cycles and then 32 core
+  // cycles later, as the interface specification gives it.
+  localparam int ENABLE_FABRIC_CYCLES = 4;
+  localparam int ENABLE_CORE_CYCLES = 32;
+  bit ctrl_en_expected;
+  logic [7:0] hart_en_expected;
+  int enable_changes[HARTS];
+  int enable_fabric_wait[HARTS];
+  int enable_armed[HARTS];
+  int enable_closed[HARTS];
+  int enable_core_wait[HARTS];
+
+  initial enable_known = 1'b1;
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    bit ctrl_en_next;
+    logic [7:0] hart_en_next;
+    ctrl_en_next = ctrl_en_expected;
+    hart_en_next = hart_en_expected;
+    if (rst_fabric_n !== 1'b1) begin
+      ctrl_en_next = 1'b0;
+      hart_en_next = 8'h00;
+    end else if (psel && penable && pready === 1'b1 && pwrite && pslverr === 1'b0) begin
+      if (paddr == REG_CTRL) ctrl_en_next = (pwdata & CTRL_EN) != 0 && (pwdata & CTRL_FLUSH) == 0;
+      else if (paddr == REG_HART_EN) hart_en_next = pwdata[7:0];
+    end
+
+    for (int h = 0; h < HARTS; h++) begin
+      if ((ctrl_en_next && hart_en_next[h]) != (ctrl_en_expected && hart_en_expected[h])) begin
+        enable_changes[h]++;
+        enable_fabric_wait[h] = ENABLE_FABRIC_CYCLES;
+      end else if (enable_fabric_wait[h] > 0) begin
+        enable_fabric_wait[h]--;
+      end
+    end
+    ctrl_en_expected = ctrl_en_next;
+    hart_en_expected = hart_en_next;
+  end
+
+  // The core part of a window counts only once the fabric part is over, and
+  // only while clk_core runs.
+  always @(posedge clk_core) begin
+    for (int h = 0; h < HARTS; h++) begin
+      if (enable_closed[h] != enable_changes[h]) begin
+        if (enable_armed[h] != enable_changes[h] || enable_fabric_wait[h] != 0) begin
+          enable_armed[h] = enable_changes[h];
+          enable_core_wait[h] = ENABLE_CORE_CYCLES;
+        end else if (enable_core_wait[h] > 0) begin
+          enable_core_wait[h]--;
+        end
+        if (enable_core_wait[h] == 0) enable_closed[h] = enable_armed[h];
+      end
+    end
+  end
+
+  always_comb
+    for (int h = 0; h < HARTS; h++) begin
+      enable_expected[h] = ctrl_en_expected && hart_en_expected[h];
+      enable_window[h]   = enable_closed[h] != enable_changes[h];
+    end
+
+  // Groups presented while the hart was enabled, outside the enable window
+  // and more than 32 core cycles after a core reset. A hart with such groups
+  // must have admitted some, so its decode is never skipped.
+  localparam longint unsigned RESTART_CORE_CYCLES = 32;
+  longint unsigned core_up_cycles;
+  longint unsigned enabled_groups [HARTS];
+
+  always @(posedge clk_core) begin
+    core_up_cycles = (rst_core_n !== 1'b1) ? 0 : core_up_cycles + 1;
+    for (int h = 0; h < HARTS; h++) begin
+      if (rst_fabric_n !== 1'b1) enabled_groups[h] = 0;
+      else if (enable_expected[h] && !enable_window[h] && core_up_cycles > RESTART_CORE_CYCLES &&
+               rt_valid[4*h] === 1'b1)
+        enabled_groups[h]++;
+    end
+  end
+
   // HELPERS
   task automatic core_cycles(int cycles);
     repeat (cycles) @(posedge clk_core);
@@ -1101,12 +1184,15 @@ module tb_top;
       // A filtered trace need not reach the last retired PC.
       if (!cut && !full && whole_trace(h))
         coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
-      if (decode && commits_path[h] != "" && admits[h] != 0)
+      if (decode && commits_path[h] != "" && enabled_groups[h] != 0) begin
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
                         cores[h].session_skip, coverage, 1'b1, triggers, trace_name);
-      else
+      end else begin
+        if (decode && commits_path[h] != "")
+          note($sformatf("hart %0d: no group presented while enabled, so not decoded", h));
         add_hart_checks(h, cfg_json[h], wptr_arg, "", "", 0, COVER_NONE, 1'b1, triggers,
                         trace_name);
+      end
     end
   endfunction
 

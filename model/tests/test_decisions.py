@@ -1,0 +1,59 @@
+from sbt import decisions
+
+
+def log(*lines):
+    return [(int(cycle), code) for cycle, code in (line.split() for line in lines)]
+
+
+def test_traced_while_enabled_passes():
+    verdict = decisions.judge(log("0 X", "0 W", "100 E", "90 N", "120 A", "132 W", "200 A",
+                                  "300 X", "310 A", "340 S", "340 W", "400 N"))
+    assert verdict.judged and not verdict.problems
+    assert verdict.largest_lag == 20
+
+
+def test_enable_that_never_arrives_fails():
+    verdict = decisions.judge(log("0 X", "0 W", "100 E", "120 N", "132 W", "200 N", "300 X",
+                                  "320 S", "332 W"))
+    assert any("not traced" in problem for problem in verdict.problems)
+
+
+def test_group_traced_while_disabled_fails():
+    verdict = decisions.judge(log("0 X", "0 W", "50 A"))
+    assert any("disabled" in problem for problem in verdict.problems)
+
+
+def test_window_follows_the_bench():
+    slow = log("0 X", "0 W", "100 E", "300 N", "500 W", "520 A", "600 X", "620 S", "900 W")
+    assert not decisions.judge(slow).problems
+    late = log("0 X", "0 W", "100 E", "300 N", "500 W", "520 N", "600 X", "620 S", "900 W")
+    assert decisions.judge(late).problems
+
+
+def test_disable_needs_stop_marker():
+    verdict = decisions.judge(log("0 X", "0 W", "100 E", "132 W", "200 A", "300 X", "332 W",
+                                  "400 N"))
+    assert any("no stop marker" in problem for problem in verdict.problems)
+
+
+def test_enable_waits_for_previous_stop_marker():
+    verdict = decisions.judge(log("0 E", "0 W", "10 A", "100 X", "110 E", "142 W", "200 N",
+                                  "300 S", "320 A"))
+    assert not verdict.problems
+
+
+def test_restart_window():
+    verdict = decisions.judge(log("0 E", "0 W", "10 A", "500 R", "510 N", "540 A"))
+    assert not verdict.problems
+    late = decisions.judge(log("0 E", "0 W", "10 A", "500 R", "510 N", "600 N"))
+    assert late.problems
+
+
+def test_window_ends_must_be_logged():
+    verdict = decisions.judge(log("0 X", "100 E", "200 A"))
+    assert any("windows" in problem for problem in verdict.problems)
+
+
+def test_without_enable_lines_nothing_is_judged():
+    verdict = decisions.judge(log("10 A", "20 N"))
+    assert not verdict.judged
