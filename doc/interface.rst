@@ -748,4 +748,7 @@ neither. Either outcome is legal in these windows:
 * the 32 core cycles after the core domain leaves reset, as under Resets.
 
 Every disable of an enabled hart must be followed by its stop marker,
-unless a core-domain reset comes first.
+unless a core-domain reset comes first. The model also works out the
+demand of every dropped group from its own filters and start/stop state,
+so only the group in an overflow marker's cycle may be dropped without
+demand.

@@ -1,4 +1,7 @@
+from helpers import block, driven
 from sbt import decisions
+from sbt.config import Config
+from sbt.encoder import encode_driven
 
 
 def log(*lines):
@@ -57,3 +60,22 @@ def test_window_ends_must_be_logged():
 def test_without_enable_lines_nothing_is_judged():
     verdict = decisions.judge(log("10 A", "20 N"))
     assert not verdict.judged
+
+
+# DROPS WITHOUT DEMAND
+def drop_problems(codes, priv):
+    groups, log_lines = driven([[block(0x1000, priv=priv)]] * 4, codes)
+    settings = dict(va=48, bmap=32, jtc=0, ras=0, sync_per=4096, priv=0x1)
+    return encode_driven(groups, log_lines, Config(**settings)).drop_problems
+
+
+def test_drop_of_a_filtered_group_fails():
+    assert drop_problems(["A", "D", "D", "OD"], priv=3)
+
+
+def test_drop_in_the_marker_cycle_is_legal():
+    assert not drop_problems(["A", "A", "A", "OD"], priv=3)
+
+
+def test_drop_of_a_traced_group_is_legal():
+    assert not drop_problems(["A", "D", "D", "OD"], priv=0)
