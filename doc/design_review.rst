@@ -268,8 +268,8 @@ the run that now covers it.
    * - C9
      - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
      - high
-     - See the trace decision checks in the testbench README.
-     - reset_fabric_trace and the shared end-of-test checks
+     - The bench works out each hart's enable from its own APB transfers and logs it beside the ingress decisions. The model fails a group that is not traced while the hart is enabled, a group admitted or dropped while it is disabled, and a drop of a group that traces nothing, outside a stated window after each enable edge. The decode check no longer depends on the design having admitted a group.
+     - every top-level test of the CI list, reset_fabric_trace, make model-test
    * - C10
      - Layout of the back-end block with the boundary delays of the SDC. Every input from the front end reaches its flop with a minimum input delay of 5% of the period, while the block's own clock tree adds 250 to 415 ps at the capturing flop, so about 1,700 boundary inputs each need 190 to 380 ps of hold buffers. At 45% utilization global routing failed on congestion near the pins, and at 30% the clock tree's hold repair stopped at the flow's buffer limit.
      - high
