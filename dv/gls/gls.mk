@@ -16,7 +16,11 @@ VVP ?= vvp
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_SYN_RESULTS := $(BUILD_DIR)/syn/results/asap7/sbt
 GLS_ENCODER_NETLIST ?= $(GLS_SYN_RESULTS)/encoder_flat/1_2_yosys.v
-GLS_FABRIC_NETLIST ?= $(GLS_SYN_RESULTS)/fabric/1_2_yosys.v
+# The fabric netlist is the committed routed one when there is one, and
+# the synthesized one otherwise.
+GLS_ROUTED_FABRIC := syn/layout/fabric/6_final.v.gz
+GLS_ROUTED_FABRIC_V := $(GLS_DIR)/routed/sbt_fabric.v
+GLS_FABRIC_NETLIST ?= $(if $(wildcard $(GLS_ROUTED_FABRIC)),$(GLS_ROUTED_FABRIC_V),$(GLS_SYN_RESULTS)/fabric/1_2_yosys.v)
 GLS_PLATFORM = $(FLOW_HOME)/platforms/asap7
 GLS_CELL_MODELS = $(filter-out %/dff.v %/empty.v,$(wildcard $(GLS_PLATFORM)/verilog/stdcell/*.v))
 GLS_SEQ_LIBERTY = $(wildcard $(GLS_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
@@ -171,7 +175,12 @@ gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 # joins it to the RTL encoders, and the bench builds sbt_top at two harts.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
-gls-fabric-build: flow-home
+$(GLS_ROUTED_FABRIC_V): $(GLS_ROUTED_FABRIC)
+	@mkdir -p $(@D)
+	gzip -dc $< > $@
+
+gls-fabric-build: flow-home $(filter $(GLS_ROUTED_FABRIC_V),$(GLS_FABRIC_NETLIST))
+	@echo "gls-fabric: netlist $(GLS_FABRIC_NETLIST)$(if $(filter $(GLS_ROUTED_FABRIC_V),$(GLS_FABRIC_NETLIST)), (routed, from $(GLS_ROUTED_FABRIC)))"
 	@test -s "$(GLS_FABRIC_NETLIST)" \
 	  || { echo "FAIL: no fabric netlist $(GLS_FABRIC_NETLIST) (make synth-fabric)"; exit 1; }
 	@$(GLS_CELL_CHECK)

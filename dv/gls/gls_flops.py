@@ -9,7 +9,9 @@ PIN = re.compile(r"^\s*pin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{", re.MULTILINE)
 DIRECTION = re.compile(r"direction\s*:\s*\"?(\w+)\"?\s*;")
 STORAGE = re.compile(r"^\s*(ff|latch)\s*\(", re.MULTILINE)
 ASYNC = re.compile(r"^\s*(clear|preset)\s*:", re.MULTILINE)
-INSTANCE = re.compile(r"^\s*([\w$]+)\s+(\\\S+|[\w$]+)\s*\(\s*$")
+# A synthesized netlist opens the pin list on a line of its own, and a
+# routed one puts the first pin on the instance's line.
+INSTANCE = re.compile(r"^\s*([\w$]+)\s+(\\\S+|[\w$]+)\s*\((\s*$|\s*\.)")
 
 
 def open_text(path):
