@@ -19,6 +19,14 @@ export PDN_TCL = $(SBT_BLOCK_DIR)block_pdn.tcl
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 
+# HOLD REPAIR
+# The first attempts stopped in the clock tree step when hold repair
+# reached the flow's buffer limit with over a thousand boundary inputs
+# still short of hold. The hook raises that limit for the two steps that
+# repair timing after the clock tree; see the hook for the reason.
+export PRE_CTS_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
+
 # ABSTRACT
 # The flow's block rule names a typical model beside the LEF and reruns
 # until it exists, so the abstract step adds a typical scene and the flow
