@@ -358,6 +358,16 @@ module tb_top;
 
   initial enable_known = 1'b1;
 
+  // The shared copies are written from the two clocked blocks rather than
+  // from a combinational block, which Verilator would wake on every change
+  // of the per-hart counters.
+  function automatic void publish_enables();
+    for (int h = 0; h < HARTS; h++) begin
+      enable_expected[h] = ctrl_en_expected && hart_en_expected[h];
+      enable_window[h]   = enable_closed[h] != enable_changes[h];
+    end
+  endfunction
+
   always @(posedge clk_fabric or negedge rst_fabric_n) begin
     bit ctrl_en_next;
     logic [7:0] hart_en_next;
@@ -381,6 +391,7 @@ module tb_top;
     end
     ctrl_en_expected = ctrl_en_next;
     hart_en_expected = hart_en_next;
+    publish_enables();
   end
 
   // The core part of a window counts only once the fabric part is over, and
@@ -397,13 +408,9 @@ module tb_top;
         if (enable_core_wait[h] == 0) enable_closed[h] = enable_armed[h];
       end
     end
+    publish_enables();
   end
 
-  always_comb
-    for (int h = 0; h < HARTS; h++) begin
-      enable_expected[h] = ctrl_en_expected && hart_en_expected[h];
-      enable_window[h]   = enable_closed[h] != enable_changes[h];
-    end
 
   // Groups presented while the hart was enabled, outside the enable window
   // and more than 32 core cycles after a core reset. A hart with such groups
