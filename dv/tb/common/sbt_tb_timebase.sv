@@ -29,19 +29,20 @@ module sbt_tb_timebase (
     end
   endtask
 
+  // A stop inside a tick starts the tick again once the clock runs, so
+  // every tick spans a whole stretch of running clock. A fork per tick with
+  // a wait on core_stopped would leave one waiter behind at every tick in
+  // the simulator, which slows a long run more and more.
+  bit stop_seen;
+
+  always @(posedge core_stopped) stop_seen = 1'b1;
+
   task automatic run_for(longint unsigned active_ps);
-    longint unsigned left = active_ps;
-    while (left > 0) begin
-      realtime begun;
+    do begin
       if (core_stopped) sit_out_stop();
-      begun = $realtime;
-      fork
-        #(left);
-        @(posedge core_stopped);
-      join_any
-      disable fork;
-      left -= longint'($realtime - begun);
-    end
+      stop_seen = 1'b0;
+      #(active_ps);
+    end while (stop_seen || core_stopped);
   endtask
 
   // COUNT
