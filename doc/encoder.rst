@@ -542,7 +542,8 @@ Saved results
 
 ``make pnr-save UNIT=name`` copies a run's results out of the build folder
 into ``syn/layout/name/``. The set contains what the report and the parent
-read, and no GDS:
+read. Netlists and GDS stay in the build folder, because the project
+commits no netlist or layout:
 
 ======================  ================================================
 file                    contents
@@ -556,7 +557,6 @@ file                    contents
                         routing, its congestion map
 ``steps.txt``           wall time and peak memory of every step
 ``5_route_drc.rpt``     the detailed router's DRC report
-``6_final.v.gz``        the routed netlist
 ``DESIGN.lef``          the block's abstract (hardened blocks only)
 ``DESIGN_WC.lib``,      the block's timing models at the slow, fast and
 ``_BC.lib``,            typical corners (hardened blocks only), gzipped
@@ -567,7 +567,7 @@ A run that stopped before the end can be saved at the last stage it
 finished (``STAGE=place``, ``cts`` or ``grt``), after its
 check has been run at that stage with ``make pnr-check UNIT=name
 STAGE=stage``. Such a check uses parasitics estimated from the placement,
-and the set has no DRC report, netlist or abstract.
+and the set has no DRC report or abstract.
 
 Input hash
 ~~~~~~~~~~

@@ -136,12 +136,11 @@ def save(name, stage, work, folder, target=None, strict=True):
         raise StageError(f"stage {stage} is not one of {', '.join(STAGE_METRICS)}")
     signoff = os.path.join(work, f"{name}_{stage}.txt")
     drc = os.path.join(unit.reports, "5_route_drc.rpt")
-    netlist = os.path.join(unit.results, "6_final.v")
     merge_log = os.path.join(unit.logs, "6_1_merge.log")
     abstract = [os.path.join(unit.results, each) for each in unit.abstract()]
     needed = [signoff, os.path.join(unit.logs, STAGE_METRICS[stage])]
     if stage == "final":
-        needed += [drc, netlist] + abstract + ([merge_log] if name == "top2" else [])
+        needed += [drc] + abstract + ([merge_log] if name == "top2" else [])
     missing = [path for path in needed if not os.path.isfile(path)]
     if missing:
         raise StageError(f"{name} at {stage}: missing {', '.join(missing)}")
@@ -172,7 +171,6 @@ def save(name, stage, work, folder, target=None, strict=True):
     empty = []
     if stage == "final":
         shutil.copy(drc, folder)
-        copy_out(netlist, folder, comment_for(netlist), compress=True)
         for path in abstract:
             copy_out(path, folder, comment_for(path))
         if name == "top2":

@@ -16,11 +16,12 @@ VVP ?= vvp
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_SYN_RESULTS := $(BUILD_DIR)/syn/results/asap7/sbt
 GLS_ENCODER_NETLIST ?= $(GLS_SYN_RESULTS)/encoder_flat/1_2_yosys.v
-# The fabric netlist is the committed routed one when there is one, and
-# the synthesized one otherwise.
-GLS_ROUTED_FABRIC := syn/layout/fabric/6_final.v.gz
-GLS_ROUTED_FABRIC_V := $(GLS_DIR)/routed/sbt_fabric.v
-GLS_FABRIC_NETLIST ?= $(if $(wildcard $(GLS_ROUTED_FABRIC)),$(GLS_ROUTED_FABRIC_V),$(GLS_SYN_RESULTS)/fabric/1_2_yosys.v)
+# Netlists are never committed, so a routed netlist comes from a layout
+# run in this build folder. The fabric netlist is the routed one of make
+# pnr-fabric when the build folder has it, and the synthesized one
+# otherwise.
+GLS_ROUTED_FABRIC := $(GLS_SYN_RESULTS)/fabric/6_final.v
+GLS_FABRIC_NETLIST ?= $(if $(wildcard $(GLS_ROUTED_FABRIC)),$(GLS_ROUTED_FABRIC),$(GLS_SYN_RESULTS)/fabric/1_2_yosys.v)
 GLS_PLATFORM = $(FLOW_HOME)/platforms/asap7
 GLS_CELL_MODELS = $(filter-out %/dff.v %/empty.v,$(wildcard $(GLS_PLATFORM)/verilog/stdcell/*.v))
 GLS_SEQ_LIBERTY = $(wildcard $(GLS_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
@@ -29,11 +30,13 @@ GLS_MACRO_MODELS := rtl/lib/sim/fakeregfile_64x64.v rtl/lib/sim/fakeregfile_128x
 
 # ENCODER MODE
 # flat runs the flattened encoder netlist. units runs the RTL wrapper
-# sbt_encoder around netlists of its two layout units, each the committed
-# routed netlist when there is one and otherwise the synthesized one. The
-# default is units once both routed netlists are committed.
-GLS_ROUTED_FRONT := syn/layout/enc_front/6_final.v.gz
-GLS_ROUTED_BACK := syn/layout/enc_back/6_final.v.gz
+# sbt_encoder around netlists of its two layout units, each the routed
+# netlist of make pnr-enc_front or make pnr-enc_back when the build folder
+# has it and otherwise the synthesized one. The default is units once both
+# routed netlists are there.
+GLS_BLOCK_RESULTS := $(BUILD_DIR)/syn/results/asap7
+GLS_ROUTED_FRONT := $(GLS_BLOCK_RESULTS)/sbt_sbt_frontend/top2/6_final.v
+GLS_ROUTED_BACK := $(GLS_BLOCK_RESULTS)/sbt_sbt_enc_back/top2/6_final.v
 GLS_SYN_FRONT := $(GLS_SYN_RESULTS)/enc_front/1_2_yosys.v
 GLS_SYN_BACK := $(GLS_SYN_RESULTS)/enc_back/1_2_yosys.v
 GLS_ROUTED_BOTH := $(and $(wildcard $(GLS_ROUTED_FRONT)),$(wildcard $(GLS_ROUTED_BACK)))
@@ -84,8 +87,7 @@ GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
   || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
 
 # ENCODER BUILD
-# A routed netlist is committed compressed and is unpacked into the build
-# folder. The reset check covers the flops of both units in units mode.
+# The reset check covers the flops of both units in units mode.
 gls-encoder-build: flow-home
 	@$(GLS_CELL_CHECK)
 	@rm -rf $(GLS_ENCODER_DIR)
@@ -95,7 +97,7 @@ gls-encoder-build: flow-home
 	flat) \
 	  test -s "$(GLS_ENCODER_NETLIST)" \
 	    || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }; \
-	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_BOTH),(set by GLS_ENCODER_MODE),(the routed netlists of both units are not committed))," \
+	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_BOTH),(set by GLS_ENCODER_MODE),(the build folder lacks the routed netlist of a unit))," \
 	    "encoder netlist $(GLS_ENCODER_NETLIST)"; \
 	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; rtl=;; \
 	units) \
@@ -106,9 +108,10 @@ gls-encoder-build: flow-home
 	  for unit in front:$(GLS_FRONT_SOURCE) back:$(GLS_BACK_SOURCE); do \
 	    name=$${unit%%:*}; source=$${unit#*:}; \
 	    case $$source in \
-	    *.gz) gzip -dc $$source > $(GLS_ENCODER_DIR)/$$name.v || exit 1; kind=routed;; \
-	    *) cp $$source $(GLS_ENCODER_DIR)/$$name.v; kind=synthesized;; \
+	    */6_final.v) kind=routed;; \
+	    *) kind=synthesized;; \
 	    esac; \
+	    cp $$source $(GLS_ENCODER_DIR)/$$name.v; \
 	    echo "gls-encoder: units mode, $$name end from the $$kind netlist $$source"; \
 	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$name.v"; \
 	  done; \
@@ -175,12 +178,8 @@ gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 # joins it to the RTL encoders, and the bench builds sbt_top at two harts.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
-$(GLS_ROUTED_FABRIC_V): $(GLS_ROUTED_FABRIC)
-	@mkdir -p $(@D)
-	gzip -dc $< > $@
-
-gls-fabric-build: flow-home $(filter $(GLS_ROUTED_FABRIC_V),$(GLS_FABRIC_NETLIST))
-	@echo "gls-fabric: netlist $(GLS_FABRIC_NETLIST)$(if $(filter $(GLS_ROUTED_FABRIC_V),$(GLS_FABRIC_NETLIST)), (routed, from $(GLS_ROUTED_FABRIC)))"
+gls-fabric-build: flow-home
+	@echo "gls-fabric: netlist $(GLS_FABRIC_NETLIST)$(if $(filter $(GLS_ROUTED_FABRIC),$(GLS_FABRIC_NETLIST)), (routed), (synthesized))"
 	@test -s "$(GLS_FABRIC_NETLIST)" \
 	  || { echo "FAIL: no fabric netlist $(GLS_FABRIC_NETLIST) (make synth-fabric)"; exit 1; }
 	@$(GLS_CELL_CHECK)
