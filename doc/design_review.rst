@@ -23,62 +23,62 @@ First review
      - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles of the plan, and a 21 to 24 byte sync never fits a 16-byte carry.
      - high
      - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. The packet format states the largest group.
-     - largest_group (top), enc_largest_group (encoder)
+     - largest_group and enc_largest_group, both passing in the CI list
    * - R2
      - With the FIFO held full, stall mode still dropped groups, because the queue was shallower than the front end and the stall threshold was always true.
      - high
      - Credit-based admission, a queue deeper than the groups in flight, and stall raised on free credits.
-     - stall_limit (top), enc_stall_traps (encoder)
+     - stall_limit, enc_stall_limit and enc_stall_two_traps, passing in the CI list with no drop before STALL_LIMIT
    * - R3
      - Groups dropped after the merger lost bits that had already been folded into the map, and a disable during a drop produced no overflow packet.
      - high
      - Groups are dropped whole at the ingress before any state, and the overflow marker is injected ahead of any disable or flush marker.
-     - overflow_open_map, disable_during_drop, overflow_in_sync, enc_overflow_open_map
+     - overflow_open_map, disable_during_drop, overflow_in_sync and enc_overflow_open_map, passing in the CI list
    * - R4
      - FLUSH drained the queues but left the open map in the merger, so the last branches before a hang were missing.
      - high
      - FLUSH reaches each encoder as a stop marker, which writes the partial map. IDLE counts open maps.
-     - flush_open_map
+     - flush_open_map, passing in the CI list and decoded to the last retired PC
    * - R5
      - In a wrapped buffer nothing located a packet boundary, so nothing could be decoded.
      - high
      - Aligned syncs start frames and are flagged in the index frame of each segment.
-     - wrap_decode
+     - wrap_decode and axi_wrap_decode, passing in the CI list and decoded from the write pointer
    * - R6
      - A core reset in mid-segment cut a sync, and the restart could only be marked at the hart's first frame of the segment.
      - high
      - A restart is an entry-point frame whose sync has reason restart, and the decoder drops a partial packet at an entry point.
-     - reset_core, reset_fabric
+     - reset_core, reset_fabric and reset_fabric_trace, passing in the CI list
    * - R7
      - FLUSH with the core domain in reset waited forever for an acknowledge.
      - high
      - A hart whose core domain is in reset counts as drained.
-     - reset_core
+     - reset_core and flush_core_stopped_reset, passing in the CI list
    * - R8
      - A reset asserted asynchronously into the other domain's FIFO half made a metastable empty flag.
      - high
      - Reset state crosses as a synchronized level, the neighbour masks the port and then clears its half synchronously.
-     - reset_core, reset_fabric and their runs at clock ratios 0.4 and 2.5, formal-fifo (unbounded)
+     - reset_core and reset_fabric with their runs at clock ratios 0.4 and 2.5, passing in the CI list. make formal-fifo, proved unbounded at ratios 0.5 to 2 and to 36 steps over 0.4 to 2.5
    * - R9
      - The model could not know where an enable, flush or drop took effect, so a byte compare diverged after the first such event.
      - medium
      - A monitor bound at the ingress logs the decisions, which the model takes as stimulus.
-     - enable_midloop, every top-level compare
+     - enable_midloop and every top-level compare, passing in the CI list
    * - R10
      - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
-     - make synth-encoder (the flattened encoder meets setup with a worst slack of +5.6 ps at the slow corner before placement)
+     - make synth-encoder. The flattened encoder meets setup with +241.5 ps at the slow corner before placement (+5.6 ps in the first build)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
      - The trap and its sync share one packet, and a cache hit is one byte. The format was measured against the eight programs.
-     - make stats
+     - make stats, 0.382 bits per retired instruction against 0.8
    * - R12
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-encoder (unit sizes), make synth (full size, the encoder mapped once). make pnr has not completed, see the known issues.
+     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (699,850 instances, timed at both clocks). make pnr has not been run, see the known issues
 
 Second review
 -------------
@@ -96,32 +96,32 @@ Second review
      - A syscall loop trapping every 50 packets reset the periodic counter at every trap, so no aligned sync was ever sent and a wrapped buffer held no entry point for that hart.
      - high
      - Only aligned syncs clear the packet counter. Trap and context syncs still clear the stack, the cache and the reference.
-     - trap_storm_entry
+     - trap_storm_entry, passing in the CI list with at most one sync period of frames between entry points
    * - S2
      - The required FLUSH, poll IDLE, read WPTR sequence either redirected the drain to the other sink, was refused, or never reached IDLE because the harts kept running.
      - high
      - A FLUSH write clears EN and drains. Sink selection, WRAP, base and size are latched at enable, and an enable is refused until IDLE.
-     - flush_sequence, cfg_while_enabled
+     - flush_sequence and cfg_while_enabled, passing in the CI list
    * - S3
      - After an error in a wrapped system-memory buffer, reading from WPTR gave the newest trace first and joined it to older trace without a gap.
      - high
      - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it and ends with the last whole segment at or before SINK_WPTR.
-     - axi_wrap_error (byte compare and decode), axi_wrap_reset_core
+     - axi_wrap_error (byte compare and decode) and axi_wrap_reset_core, passing in the CI list
    * - S4
      - A stop or start requested by a comparator in a dropped group was lost.
      - medium
      - Comparators judge every presented group, a stop in a dropped group is sent after the overflow packet, and a start in a drop is taken by the overflow SYNC.
-     - cmp_drop, model tests (comparators)
+     - cmp_drop, passing in the CI list, and make model-test (comparators), passing
    * - S5
      - A wait loop closed by a direct jump and ended by an interrupt was decoded as one pass, with no gap marked.
      - high
      - A JCOUNT packet before each barrier gives the number of direct jumps since the last bit or target.
-     - model tests (jump count), recur and syscall programs on every top-level test
+     - make model-test (jump count), passing, and the recur and syscall programs of every top-level test
    * - S6
      - The event queue left three free credits at full rate, so stall mode stalled with an empty FIFO and a long group dropped groups.
      - medium
      - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises at three free credits.
-     - largest_group, stall_limit, bandwidth_axi
+     - largest_group, stall_limit and bandwidth_axi, passing in the CI list (no overflow at 4.84 GB/s)
 
 Review of the encoder storage revision
 --------------------------------------
@@ -144,27 +144,27 @@ same way before the RTL was changed.
      - The event queue held four whole lane slots of about 1,130 bits in 32 entries of flops, split into field arrays, and the back end copied whole entries down four stages, so the encoder mapped to about 307,000 cells and the full-size synthesis did not finish.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
-     - make synth-encoder and make cells (per-unit table in the README)
+     - make synth-encoder, 77,374 instances flattened and 81,952 cells with the units kept against 120,000, every unit in budget except the return stack at 15,315 against 15,000 (known issues)
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
      - The back end's first stage pops the barrier payload of each pass, so barrier addresses reach the compressor in program order, and a TRAP's handler is its record's target in the main entry.
-     - enc_largest_group, enc_periodic_target, enc_return_trap, unit-backend
+     - enc_largest_group, enc_periodic_target, enc_return_trap and unit-backend, passing
    * - R15
      - An overflow recovery writes two payloads (OVF and the overflow SYNC) but was charged one credit, so from the second recovery a trap overwrote an unread payload.
      - high
      - Demand is computed by the same lane walk that writes the entries, including markers and overflow, restart and enable syncs, and each queue asserts that entries written never exceed credits charged.
-     - enc_overflow_recovery, enc_barrier_full, unit-frontend
+     - enc_overflow_recovery, enc_barrier_full and unit-frontend, passing with the credit assertions on
    * - R16
      - In stall mode with the FIFO held full and two trap records in every group, the groups still arriving after stall rose needed more barrier entries than the threshold counted, so groups were dropped while stall held.
      - high
      - A stall threshold per queue in that queue's entries, from the known demand in flight and a worst case for the groups the core can still retire, and a barrier queue of 64 payloads.
-     - enc_stall_two_traps, stall_limit
+     - enc_stall_two_traps and stall_limit, passing in the CI list with no drop before STALL_LIMIT
    * - R17
      - A fully filtered group admitted after a drop took the overflow SYNC at an untraced block, and filtered groups could start an overflow while trace was off.
      - medium
      - A group with no traced record and no barrier takes no credit and is never dropped, and every sync point lands on the first traced block at or after it.
-     - enc_filter_syscall
+     - enc_filter_syscall, passing in the CI list
 
 Review of the timing closure and layout plan
 --------------------------------------------
@@ -186,27 +186,27 @@ stock flow, in the same way.
      - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
-     - make pnr-link (through the parent's floorplan, both corners read). make pnr has not been run to the end
+     - make pnr-link, which reached the parent's floorplan with each block's slow-corner model read at the slow corner and its fast-corner model at the fast corner. make pnr has not been run, because neither encoder block has been routed
    * - R19
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
-     - make synth-units (front end +312.4 ps, back end +292.8 ps of setup slack at the slow corner), make synth-fabric, unit-backend, unit-queues, unit-frontend
+     - make synth-units (front end +312.4 ps, back end +292.8 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check waits for make pnr
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
-     - make synth-fabric (gray bus table of the sign-off text). No routed unit yet
+     - make pnr-fabric, routed, with every gray bus within its bound in the sign-off text (worst +549.0 ps, the overflow count at the fast corner)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
-     - make gls (gls-encoder, gls-fabric)
+     - make gls, every stream equal to the model and every reset flop known (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
      - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded at 0.5 to 2 and bounded over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
-     - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets)
+     - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets), all proved with the bounds of the interface specification
 
 Closure review
 --------------
@@ -229,49 +229,49 @@ the run that now covers it.
      - The FIFO's write valid, which leaves a flop in the other layout unit, reached the free count through the subtraction, because synthesis folded the select back into it. The path kept 53.3 ps of setup slack at the slow corner, short of the 250 ps margin.
      - medium
      - Both outcomes of a write (pointer, gray code and the free count for zero, one and two more words) are registered a cycle ahead and the valid only selects. The slot at the write pointer is stored whenever the free count shows room, so the valid stays off the macro's write gating.
-     - make synth-fabric (worst path from the valid +316.2 ps), make formal (FIFO proofs), reset_core, reset_fabric and the ratio tests
+     - make synth-fabric (worst path from the valid +316.2 ps), make formal (FIFO proofs, proved), and reset_core, reset_fabric and the ratio tests, passing in the CI list
    * - C2
      - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
      - medium
-     - 37 rows drawn with seed 4, at least three from each of the twelve files. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
-     - make mutants (rows M064 to M102)
+     - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 37 that remain give each file at least three rows, except ``sbt_fabric.v`` with two. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
+     - make mutants, rows M064 to M102. 27 of the 37 are killed, M079 is proved equivalent, and 9 survive (known issues)
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
      - medium
      - M021 is killed by a new unit-former case (a reset with the clear held low). M040 and M060 are proved equivalent by eqy through views of their readers. M053 stays a survivor after two attempts.
-     - unit-former, make formal-eqy-m040, make formal-eqy-m060
+     - unit-former, passing and killing M021. make formal-eqy-m040 (proved, 411 s) and make formal-eqy-m060 (proved, 32 s). make formal-eqy-m053 fails
    * - C4
      - The pad request against a carry above 24 bytes with no beat offered was waived, because no run of the CI list reached it.
      - low
      - A directed packer case reaches it behind a full FIFO, and the coverage report merges the packer bench's cover points.
-     - unit-packer, make coverage
+     - unit-packer, which reaches the cover point in every seed, and make coverage, which merges its data with no waiver for the point
    * - C5
      - The gate-level runs covered one configuration, the on-chip buffer and no backpressure.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
-     - make gls (gls-encoder-sv39, gls-fabric-axi)
+     - make gls (gls-encoder-sv39 and gls-fabric-axi), streams equal to the model and reset flops known
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz, and it ran on while the core clock was stopped.
      - low
      - The tick is derived from the core clock of each test and holds while the clock is stopped, and a bench checker fails any run that breaks the limit.
-     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped and every other top-level and encoder test
+     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped and every other top-level and encoder test, passing in the CI list with the timebase checker on
    * - C7
      - CI took 33 minutes on 8 cores with fixed job counts, so on a 2-core machine it would have run close to its limit.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, and the unit tests' results reused as the mutants' unchanged runs.
-     - .ci/run on 2 and on 8 cores (README)
+     - CI time on 2 and on 8 cores, measured by .ci/run (targets table of the README)
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
      - Each enable's condition is worked out a cycle ahead and held in flops, and the checker compares the flops with the old combinational result in every cycle.
-     - unit-backend, tb-enc, make synth-enc_back
+     - unit-backend and make tb-enc, passing with the checker on, and make synth-units (back end +292.8 ps of setup slack at the slow corner)
    * - C9
      - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
      - high
      - The bench works out each hart's enable from its own APB transfers and logs it beside the ingress decisions. The model fails a group that is not traced while the hart is enabled, a group admitted or dropped while it is disabled, and a drop of a group that traces nothing, outside a stated window after each enable edge. The decode check no longer depends on the design having admitted a group.
-     - every top-level test of the CI list, reset_fabric_trace, make model-test
+     - every top-level test of the CI list and reset_fabric_trace, passing, and make model-test, passing
    * - C10
      - Layout of the back-end block with the boundary delays of the SDC. Every input from the front end reaches its flop with a minimum input delay of 5% of the period, while the block's own clock tree adds 250 to 415 ps at the capturing flop, so about 1,700 boundary inputs each need 190 to 380 ps of hold buffers. At 45% utilization global routing failed on congestion near the pins, and at 30% the clock tree's hold repair stopped at the flow's buffer limit.
      - high
-     - Not fixed. The boundary budget gives complementary maximum delays that allow for each block's own clock insertion, but its minimum delays do not, and changing them relaxes a constraint, so the change waits for a review of the architecture.
-     - make pnr-enc_back (README known issues)
+     - Not fixed. The boundary budget gives complementary maximum delays that allow for each block's own clock insertion, but its minimum delays do not, and changing them relaxes a constraint, so the change waits for a review of the architecture. The block configs now let hold repair insert more buffers, and a second front-end attempt with that setting is running.
+     - make pnr-enc_back, failed twice (global routing congestion at 45% utilization, then the clock tree's hold repair at the buffer limit at 30%), and make pnr-enc_front, failed once in the same way (known issues)

@@ -2,7 +2,9 @@ Encoder microarchitecture
 =========================
 
 Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at two
-queues.
+queues, and it is built as two layout units: the front end
+(``sbt_frontend``) and the back-end unit (``sbt_enc_back``), which holds
+both queues (``sbt_evq``, ``sbt_bq``) and the back end (``sbt_backend``).
 
 The front end (``sbt_frontend``) takes one group a cycle and never
 stalls. It holds the ingress, the filter, sync control, the branch map
@@ -359,7 +361,7 @@ result (``make synth-enc_back``)            measured  design rule
 worst setup slack, slow corner              292.8 ps  250 ps
 worst setup slack, fast corner              444.0 ps  0 ps
 worst hold slack, slow and fast corners     33.3 ps   0 ps
-cells, macros not counted                   40,242
+cells, macros not counted                   40,258
 ==========================================  ========  ===========
 
 The worst setup path runs from ``me_push`` into the main queue's write
@@ -386,9 +388,11 @@ are laid out as separate blocks, so every port between them, and every
 port that leaves the encoder, starts or ends at a flop. We add one stage
 for this. Stage 8 registers the main entry, the payloads and their push
 strobes, and the queues are written one cycle after stage 7. The
-``trigger`` pulse is registered as well, which puts it 5 cycles after the
-retire port. The stream is unchanged, because credits are charged in
-stage 4 and the extra stage only delays the writes.
+``trigger`` pulse is registered from the stage 3 match and its judge
+flag, so it leaves a flop and still pulses 4 cycles after the retire
+port, with the stage 4 decision of its group. The stream is unchanged,
+because credits are charged in stage 4 and the extra stage only delays
+the writes.
 
 ======================  ========================================================
 port                    path inside the front end
@@ -398,7 +402,7 @@ hart_enable             gated with ``fabric_reset`` into the stage 1 enable
 time_count              straight into the stage 5 timestamp
 fabric_reset            registered once, and the registered copy clears the
                         front end. The port itself only clears the stage 8
-                        pushes and ``stall``.
+                        pushes, ``stall`` and ``trigger``.
 fifo_free               registered, then compared with OVF_SPACE into a second
                         flop, so the overflow marker sees the FIFO space two
                         cycles late
@@ -489,8 +493,13 @@ optimize across a kept boundary, so the kept netlist is larger and has
 paths that the flattened one does not (sync control into the return
 stack, for example). Its slacks are printed for reference only.
 ``make synth-encoder`` therefore also maps the same encoder flattened (the
-``encoder_flat`` variant) and judges the timing there, and that netlist is
-the one that ``make synth`` and ``make pnr`` use.
+``encoder_flat`` variant) and judges the timing there. That netlist is the
+one that ``make synth`` uses and the one that ``make gls`` simulates
+unless both encoder units have committed routed netlists. ``make pnr``
+does not use it. Each encoder unit is synthesized from the RTL in its own
+block run (``sbt_frontend`` and ``sbt_enc_back``, flattened, with the
+boundary delays of the SDC), and the two-hart parent is synthesized from
+the RTL with those two modules as blackboxes (Layout below).
 
 ``make synth`` builds the full-size block from three flow variants:
 
