@@ -495,7 +495,7 @@ stack, for example). Its slacks are printed for reference only.
 ``make synth-encoder`` therefore also maps the same encoder flattened (the
 ``encoder_flat`` variant) and judges the timing there. That netlist is the
 one that ``make synth`` uses and the one that ``make gls`` simulates
-unless both encoder units have committed routed netlists. ``make pnr``
+unless the build folder holds both encoder units' routed netlists. ``make pnr``
 does not use it. Each encoder unit is synthesized from the RTL in its own
 block run (``sbt_frontend`` and ``sbt_enc_back``, flattened, with the
 boundary delays of the SDC), and the two-hart parent is synthesized from
