@@ -233,7 +233,7 @@ the run that now covers it.
    * - C2
      - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
      - medium
-     - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 37 that remain give each file at least three rows, except ``sbt_fabric.v`` with two. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
+     - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 37 that remain give each file at least three rows, except ``sbt_fabric.v`` with two. That file only connects the fabric units, and the draw script finds no third line in it that its operators can change. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
      - make mutants, rows M064 to M102. 27 of the 37 are killed, M079 is proved equivalent, and 9 survive (known issues)
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
