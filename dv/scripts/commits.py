@@ -48,6 +48,8 @@ def main():
                         help="log lines after which the run counts as hung")
     args = parser.parse_args()
 
+    if not os.path.isfile(args.elf):
+        sys.exit(f"{args.elf}: no such file (make progs builds the programs into build/prog/)")
     entry, symbols = elf_symbols(args.elf)
     if "halt_loop" not in symbols:
         sys.exit(f"{args.elf}: no halt_loop symbol")
@@ -60,7 +62,8 @@ def main():
         spike = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE,
                                  text=True)
     except FileNotFoundError:
-        sys.exit(f"{args.spike}: not found")
+        sys.exit(f"{args.spike}: not found (make commits installs Spike into build/tools/spike/ "
+                 "and logs every program)")
 
     # KEEP ENTRY TO HALT
     lines = []
@@ -90,9 +93,13 @@ def main():
             continue
         lines.append(HALF_WORD.sub(r"(0x0000\1)", line.rstrip("\n"), count=1))
 
+    # Spike compiles its device tree with dtc at every start.
     status = spike.wait()
     if status != 0:
-        sys.exit(f"{args.elf}: Spike exited with {status}\n{''.join(messages[-20:])}")
+        hint = ""
+        if any("dtc" in message for message in messages):
+            hint = "Spike runs dtc, which the Debian package device-tree-compiler installs\n"
+        sys.exit(f"{args.elf}: Spike exited with {status}\n{''.join(messages[-20:])}{hint}")
     if not started or not halted:
         sys.exit(f"{args.elf}: no run from entry 0x{entry:x} to halt_loop")
 
