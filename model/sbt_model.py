@@ -12,6 +12,10 @@ EXIT_MISMATCH = 1
 EXIT_USAGE = 2
 
 
+def _count(number, noun):
+    return f"{number} {noun}{'' if number == 1 else 's'}"
+
+
 def _write_binary(data, path):
     if path:
         with open(path, "wb") as handle:
@@ -34,8 +38,11 @@ def command_encode(args):
     if args.commits:
         if args.records or args.decisions:
             raise SystemExit("encode takes --commits or --records with --decisions, not both")
-        _, retired = _commit_records(args.commits, args.elf)
+        entries, retired = _commit_records(args.commits, args.elf)
         model = encoder.encode_commit_records(retired, cfg)
+        size = len(model.output())
+        print(f"{len(entries)} instructions, {size} bytes, {8 * size / len(entries):.3f} bits "
+              "per instruction", file=sys.stderr)
     else:
         if not (args.records and args.decisions):
             raise SystemExit("encode needs --commits, or --records and --decisions")
@@ -86,7 +93,7 @@ def _regain_report(result, limit):
         if closed:
             worst = max(closed, key=lambda regain: regain.distance)
             where = worst.position + worst.distance - 1
-            text += (f", exact PC at most {worst.distance} packets after the gap "
+            text += (f", exact PC at most {_count(worst.distance, 'packet')} after the gap "
                      f"({worst.closed_by}, packet {where} of the hart)")
         if len(closed) < len(found):
             text += f", {len(found) - len(closed)} open at the end of the stream"
@@ -102,6 +109,16 @@ def _regain_report(result, limit):
                             + (f"{regain.closed_by} after {regain.distance}" if regain.closed_by
                                else f"still open {regain.distance} packets later at the end"))
     return lines, late
+
+
+def _outside_note(result, args):
+    outside = [message for message in result.errors if message.startswith("no code at ")]
+    if not outside:
+        return None
+    source = "the stream" if args.stream else f"hart {args.hart} of the sink"
+    return (f"note: {len(outside)} of the decode errors are addresses outside the code of "
+            f"{args.elf} (first {outside[0].split()[3]}), as when {source} came from another "
+            "program or from synthetic groups")
 
 
 def command_decode(args):
@@ -124,6 +141,10 @@ def command_decode(args):
 
     for message in result.errors:
         print(f"decode error: {message}", file=sys.stderr)
+    note = _outside_note(result, args)
+    if note:
+        print(note, file=sys.stderr)
+    where = "" if args.stream else f", hart {args.hart}"
     segments = [segment for segment in result.segments if segment]
     total = sum(len(segment) for segment in segments)
     regain_lines, late = _regain_report(result, limit)
@@ -134,7 +155,8 @@ def command_decode(args):
             if number:
                 out.write("gap\n")
             out.write("".join(f"{pc:016x}\n" for pc in segment))
-        print(f"{total} PCs in {len(segments)} segments, {len(result.gaps)} gaps "
+        print(f"{total} PCs in {_count(len(segments), 'segment')}, "
+              f"{_count(len(result.gaps), 'gap')} "
               f"({', '.join(result.gaps) or 'none'})", file=sys.stderr)
         for line in regain_lines + [f"FAIL: {problem}" for problem in late]:
             print(line, file=sys.stderr)
@@ -152,13 +174,14 @@ def command_decode(args):
     for problem in late:
         print(f"FAIL: {problem}")
     if ok and not result.errors and not late:
-        print(f"PASS: {checked} PCs checked in {len(segments)} segments against "
-              f"{len(log_pcs)} log lines, {len(result.gaps)} gaps ({gaps})")
+        print(f"PASS: {checked} PCs checked in {_count(len(segments), 'segment')} against "
+              f"{_count(len(log_pcs), 'log line')}, {_count(len(result.gaps), 'gap')} "
+              f"({gaps}){where}")
         return 0
     if ok and not result.errors:
         return EXIT_MISMATCH
     print(f"FAIL: {message or 'decode errors'}; {checked} PCs matched before it, "
-          f"{len(result.gaps)} gaps ({gaps})")
+          f"{_count(len(result.gaps), 'gap')} ({gaps}){where}")
     return EXIT_MISMATCH
 
 
