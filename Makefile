@@ -73,7 +73,7 @@ help:
 	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
-	@echo "make pnr-save       keep the reports, routed netlist and abstract of UNIT at STAGE in syn/layout/ with their hash"
+	@echo "make pnr-save       keep the reports and abstract of UNIT at STAGE in syn/layout/ with their hash"
 	@echo "make pnr-report     layout table of every unit from syn/layout/, no flow needed"
 	@echo "make gls            gate-level replays of the encoder and fabric netlists in Icarus (needs FLOW_HOME)"
 	@echo "make clean          remove build/"
