@@ -83,7 +83,7 @@ module sbt_former (
   localparam ADDR48_W = SBT_BE_VA48;
   localparam [SBT_BE_LEN_W-1:0] BEAT_LIMIT = SBT_BE_BEAT_BYTES;
   localparam BEAT_INFO_W = SBT_BE_BEAT_W + SBT_BE_BEAT_CNT_W + 2;  // data, count, align, flush
-  localparam REMAIN_W = SBT_BE_LEN_W + 4;  // bytes of every candidate of a pass
+  localparam REMAIN_W = 7;  // bytes of a whole pass, at most 71
   localparam [REMAIN_W-1:0] REMAIN_LIMIT = SBT_BE_BEAT_BYTES;
 
   // Low bytes of a value, the rest cleared
@@ -150,8 +150,8 @@ module sbt_former (
   reg [SBT_LANES-1:0] sbt_former_has_tgt_s4;
   reg [SBT_LANES-1:0] sbt_former_indirect_s4;
   reg [SBT_LANES-1:0] sbt_former_bar_hot_s4;  // first lane with a barrier
+  reg [SBT_LANES-1:0] sbt_former_point_s4;  // barrier lane that sends an address
   reg [2:0] sbt_former_bar_code_s4;
-  reg [SBT_BE_LANE_IDX_W-1:0] sbt_former_bar_lane_s4;
   reg [SBT_ML_W-1:0] sbt_former_ctrl;
   reg [2:0] sbt_former_code;
   reg [1:0] sbt_former_tgt;
@@ -159,7 +159,6 @@ module sbt_former (
 
   always @(*) begin
     sbt_former_bar_code_s4 = SBT_BAR_NONE;
-    sbt_former_bar_lane_s4 = {SBT_BE_LANE_IDX_W{1'b0}};
     for (l = 0; l < SBT_LANES; l = l + 1) begin
       sbt_former_ctrl = pass_ctrl[l*SBT_ML_W+:SBT_ML_W];
       sbt_former_code = sbt_former_ctrl[SBT_ML_BARRIER+:3];
@@ -173,17 +172,16 @@ module sbt_former (
       sbt_former_indirect_s4[l] = sbt_former_tgt == SBT_TGT_INDIRECT;
       sbt_former_bar_hot_s4[l] = sbt_former_has_bar_s4[l] &&
           ((sbt_former_has_bar_s4 & ~({SBT_LANES{1'b1}} << l)) == {SBT_LANES{1'b0}});
+      sbt_former_point_s4[l] = sbt_former_bar_hot_s4[l] && (sbt_former_code == SBT_BAR_TRAP ||
+          sbt_former_code == SBT_BAR_STOP || sbt_former_code == SBT_BAR_OVF);
       sbt_former_pflag_s4[l] = sbt_former_bar_hot_s4[l] && sbt_former_ctrl[SBT_ML_PMAP];
       if (sbt_former_bar_hot_s4[l]) begin
         sbt_former_bar_code_s4 = sbt_former_code;
-        sbt_former_bar_lane_s4 = l[SBT_BE_LANE_IDX_W-1:0];
       end
     end
   end
 
   wire sbt_former_has_barrier_s4 = |sbt_former_bar_hot_s4;
-  wire sbt_former_bar_op_s4 = sbt_former_bar_code_s4 == SBT_BAR_TRAP ||
-      sbt_former_bar_code_s4 == SBT_BAR_STOP || sbt_former_bar_code_s4 == SBT_BAR_OVF;
 
   // OPS
   // An op of the barrier lane carries the epc or the stop address. Any
@@ -207,8 +205,7 @@ module sbt_former (
       sbt_former_op_len_s4[j] = pass_op_length[j*SBT_BE_ALEN_W+:SBT_BE_ALEN_W];
       sbt_former_op_bytes_s4[j] =
           low_bytes(pass_op_value[j*SBT_ADDR_W+:SBT_ADDR_W], sbt_former_op_len_s4[j]);
-      sbt_former_op_bar_s4[j] = pass_op_valid[j] && sbt_former_bar_op_s4 &&
-          (sbt_former_op_lane_s4[j] == sbt_former_bar_lane_s4);
+      sbt_former_op_bar_s4[j] = pass_op_valid[j] && sbt_former_point_s4[sbt_former_op_lane_s4[j]];
       sbt_former_op_tgt_s4[j] = pass_op_valid[j] && !sbt_former_op_bar_s4[j] &&
           sbt_former_has_tgt_s4[sbt_former_op_lane_s4[j]];
       if (sbt_former_op_bar_s4[j]) begin
@@ -699,16 +696,56 @@ module sbt_former (
   // The next beat ends the pass when at most three packets and 16 bytes are
   // left and no aligned barrier waits behind the head, because an aligned
   // barrier always starts a beat of its own.
-  reg [REMAIN_W-1:0] sbt_former_remain_s4;
-  integer k;
+
+  // The bytes of a new pass load right behind the back end's skid select.
+  // They are summed in a short tree of terms that each depend on few pass
+  // bits, not from the candidate lengths, to keep that path in margin.
+  reg [REMAIN_W-1:0] sbt_former_map_size[0:SBT_LANES];  // MAP bytes by packet count
+  reg [2:0] sbt_former_map_total_s4;
+  reg [REMAIN_W-1:0] sbt_former_pmap_size_s4;
+  reg [REMAIN_W-1:0] sbt_former_jcnt_size_s4;
+  reg [REMAIN_W-1:0] sbt_former_bar_size_s4;  // barrier bytes besides its address
+  reg [REMAIN_W-1:0] sbt_former_op_size_s4[0:SBT_BE_LANES-1];
+  reg [SBT_BE_LANE_IDX_W-1:0] sbt_former_lane;
+  reg sbt_former_op_address;
+  wire [REMAIN_W-1:0] sbt_former_remain_s4;
 
   always @(*) begin
-    sbt_former_remain_s4 = {REMAIN_W{1'b0}};
-    for (k = 0; k < SBT_BE_CANDS; k = k + 1) begin
-      sbt_former_remain_s4 = sbt_former_remain_s4 +
-          ({{(REMAIN_W - SBT_BE_LEN_W) {1'b0}}, sbt_former_len_s4[k]} & {REMAIN_W{sbt_former_cvalid_s4[k]}});
+    sbt_former_map_size[0]  = {REMAIN_W{1'b0}};
+    sbt_former_map_total_s4 = 3'd0;
+    for (l = 0; l < SBT_LANES; l = l + 1) begin
+      sbt_former_map_size[l+1] = sbt_former_map_size[l] + {1'b0, sbt_former_map_len};
+      sbt_former_map_total_s4  = sbt_former_map_total_s4 + {2'b00, sbt_former_mflag_s4[l]};
+    end
+
+    // A later PMAP holds at most seven bits
+    if (!sbt_former_pvalid_s4) sbt_former_pmap_size_s4 = {REMAIN_W{1'b0}};
+    else if (!sbt_former_pmap_first_s4) sbt_former_pmap_size_s4 = 7'd2;
+    else sbt_former_pmap_size_s4 = 7'd2 + {5'd0, pass_map_count[4:3]};
+
+    sbt_former_jcnt_size_s4 = sbt_former_jvalid_s4 ? {1'b0, sbt_former_jcnt_len_s4} : {REMAIN_W{1'b0}};
+
+    case (sbt_former_bar_code_s4)
+      SBT_BAR_NONE: sbt_former_bar_size_s4 = {REMAIN_W{1'b0}};
+      SBT_BAR_SYNC:
+      sbt_former_bar_size_s4 = SBT_BE_SYNC_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_abytes};
+      SBT_BAR_TRAP:
+      sbt_former_bar_size_s4 = SBT_BE_TRAP_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_abytes};
+      default: sbt_former_bar_size_s4 = 7'd1;
+    endcase
+
+    // Each op sends its trimmed bytes unless it is a cache hit
+    for (j = 0; j < SBT_BE_LANES; j = j + 1) begin
+      sbt_former_lane = sbt_former_op_lane_s4[j];
+      sbt_former_op_address = sbt_former_op_bar_s4[j] || (sbt_former_op_tgt_s4[j] &&
+          !(sbt_former_indirect_s4[sbt_former_lane] && pass_op_hit[j]));
+      sbt_former_op_size_s4[j] = {{(REMAIN_W - 1) {1'b0}}, sbt_former_op_tgt_s4[j]} +
+          ({{(REMAIN_W - SBT_BE_ALEN_W) {1'b0}}, sbt_former_op_len_s4[j]} & {REMAIN_W{sbt_former_op_address}});
     end
   end
+
+  assign sbt_former_remain_s4 = (sbt_former_map_size[sbt_former_map_total_s4] + sbt_former_pmap_size_s4) +
+      (sbt_former_jcnt_size_s4 + sbt_former_bar_size_s4) + (sbt_former_op_size_s4[0] + sbt_former_op_size_s4[1]);
 
   wire sbt_former_bar_ahead_s4 = sbt_former_cvalid_s4[SBT_BE_CAND_BAR] && sbt_former_aligned_s4 &&
       (sbt_former_rank_s4[SBT_BE_CAND_BAR*SBT_BE_PKT_IDX_W+:SBT_BE_PKT_IDX_W] != {SBT_BE_PKT_IDX_W{1'b0}});
