@@ -27,6 +27,11 @@ export PLACE_DENSITY = 0.50
 export PRE_CTS_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
 
+# PINS
+# With hold repair through, the front end's global routing overflowed
+# beside the edge that held most of its inputs, so the pins get regions.
+export PRE_IO_PLACEMENT_TCL = $(SBT_BLOCK_DIR)pin_regions.tcl
+
 # ABSTRACT
 # The flow's block rule names a typical model beside the LEF and reruns
 # until it exists, so the abstract step adds a typical scene and the flow

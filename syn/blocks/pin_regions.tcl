@@ -1,0 +1,41 @@
+# Sourced by the flow before it places a block's pins. Every boundary input
+# of an encoder block needs a chain of hold buffers beside its pin. Left to
+# the pin placer, 605 of the front end's inputs landed on its left edge,
+# and global routing overflowed there, so the inputs are spread over three
+# edges and the outputs take the fourth. The configuration, whose paths are
+# false paths and need no hold buffers, shares an edge with the controls.
+
+proc sbt_block_pins { pattern } {
+  set names {}
+  foreach term [[ord::get_db_block] getBTerms] {
+    if { [string match $pattern [$term getName]] } {
+      lappend names [$term getName]
+    }
+  }
+  return [lsort -dictionary $names]
+}
+
+# Lower half of a bus on one edge, upper half on another
+proc sbt_split_bus { pattern first_edge second_edge } {
+  set names [sbt_block_pins $pattern]
+  set half [expr {[llength $names] / 2}]
+  set_io_pin_constraint -pin_names [lrange $names 0 [expr {$half - 1}]] -region $first_edge:*
+  set_io_pin_constraint -pin_names [lrange $names $half end] -region $second_edge:*
+}
+
+switch [[ord::get_db_block] getName] {
+  sbt_frontend {
+    set_io_pin_constraint -pin_names {rt_start* rt_valid* rt_count* rt_size* rt_kind* rt_taken*} \
+      -region left:*
+    set_io_pin_constraint -pin_names {rt_target* rt_priv* rt_context* rt_cause*} -region bottom:*
+    set_io_pin_constraint -pin_names {cfg_* time_count* hart_enable fabric_reset fifo_free* evq_take
+      bq_take clk_core rst_core_n} -region top:*
+  }
+  sbt_enc_back {
+    set_io_pin_constraint -pin_names {me_* bp_push*} -region left:*
+    sbt_split_bus {bp_data*} left bottom
+    set_io_pin_constraint -pin_names {cfg_* hart_enable fabric_reset fifo_free* clk_core rst_core_n} \
+      -region top:*
+  }
+}
+set_io_pin_constraint -direction output -region right:*
