@@ -66,40 +66,11 @@ module tb_sbt_frontend;
   always #1 clk_core = ~clk_core;
 
   sbt_frontend u_dut (
-      .clk_core       (clk_core),
-      .rst_core_n     (rst_core_n),
-      .rt_valid       (rt_valid),
-      .rt_start       (rt_start),
-      .rt_count       (rt_count),
-      .rt_size        (rt_size),
-      .rt_kind        (rt_kind),
-      .rt_taken       (rt_taken),
-      .rt_target      (rt_target),
-      .rt_priv        (rt_priv),
-      .rt_context     (rt_context),
-      .rt_cause       (rt_cause),
-      .stall          (stall),
-      .trigger        (trigger),
-      .time_count     (time_count),
-      .cfg_hart       (cfg_hart),
-      .cfg_sync_per   (cfg_sync_per),
-      .cfg_stall_limit(cfg_stall_limit),
-      .cfg_ovf_space  (cfg_ovf_space),
-      .cfg_cmp_addr   (256'd0),
-      .cfg_ctx_value  (64'd0),
-      .cfg_ctx_mask   (64'd0),
-      .cfg_cmp_ctrl   (16'd0),
-      .hart_enable    (hart_enable),
-      .fabric_reset   (fabric_reset),
-      .fifo_free      (fifo_free),
-      .me_push        (me_push),
-      .me_entry       (me_entry),
-      .bp_push        (bp_push),
-      .bp_data        (bp_data),
-      .evq_take       (evq_take),
-      .bq_take        (bq_take),
-      .fe_idle        (fe_idle),
-      .ovf_count_gray (ovf_count_gray)
+      .cfg_cmp_addr (256'd0),
+      .cfg_ctx_value(64'd0),
+      .cfg_ctx_mask (64'd0),
+      .cfg_cmp_ctrl (16'd0),
+      .*
   );
 
   // RECORDS
@@ -422,6 +393,112 @@ module tb_sbt_frontend;
     if (observed != expected) fail($sformatf("%s: %0d, expected %0d", what, observed, expected));
   endtask
 
+  // COMMON GROUPS AND EXPECTATIONS
+  typedef record_t record_queue_t[$];
+
+  task automatic expect_sync(logic [63:0] addr, logic [31:0] context_id, logic [3:0] reason,
+                             logic [1:0] priv);
+    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
+    expected_payloads.push_back(payload(
+                                BarSync, addr, group_time, context_id, 16'd0, 7'd0, reason, priv));
+  endtask
+
+  task automatic expect_stop(logic [63:0] addr);
+    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    expected_payloads.push_back(payload(BarStop, addr, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+  endtask
+
+  task automatic expect_indirect(logic [63:0] target);
+    expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, target, '0, 1'b0);
+  endtask
+
+  // One plain block as a group of its own
+  task automatic step_block(logic [63:0] start, logic [5:0] size, logic [1:0] priv,
+                            logic [31:0] context_id);
+    record_t group[$];
+    group = '{block(start, size, KindNone, 1'b0, '0, priv, context_id)};
+    step(group);
+  endtask
+
+  // A plain block that opens the trace with a SYNC
+  task automatic sync_block(logic [63:0] start, logic [5:0] size, logic [1:0] priv,
+                            logic [31:0] context_id, logic [3:0] reason);
+    step_block(start, size, priv, context_id);
+    expect_sync(start, context_id, reason, priv);
+  endtask
+
+  // An indirect jump and the direct jump at its target
+  function automatic record_queue_t jump_pair(logic [63:0] base, logic [31:0] context_id);
+    return
+    '{
+        block(base, 6'd4, KindIjump, 1'b0, base + 64'h40, 2'd0, context_id),
+        block(base + 64'h40, 6'd4, KindJump, 1'b0, base + 64'h100, 2'd0, context_id)
+    }
+    ;
+  endfunction
+
+  // Four blocks that each write a payload, two of them from trap records
+  function automatic record_queue_t two_trap_group(logic [63:0] base);
+    return
+    '{
+        block(base, 6'd8, KindBranch, 1'b0, base + 64'h40, 2'd0, 32'h77),
+        trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h78),
+        block(base + 64'h80, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h79),
+        trap(base + 64'h84, base + 64'h90, 7'h09, 2'd3, 32'h78)
+    }
+    ;
+  endfunction
+
+  // LOOSE SESSIONS
+  // Entries and payloads are counted rather than checked one by one.
+  task automatic start_stall_mode(int limit, bit late);
+    cfg_stall_limit = 16'(limit);
+    enable(Va48, 8, 0, 4'hf, 1'b1);
+    loose = 1'b1;
+    stall_mode = 1'b1;
+    honour_stall = 1'b1;
+    late_takes = late;
+    longest_stall = 0;
+  endtask
+
+  task automatic start_late_takes();
+    enable(Va48, 32, 0);
+    loose = 1'b1;
+    late_takes = 1'b1;
+    drain = 1'b0;
+  endtask
+
+  // The take that completes the marker's credits must bring it within a
+  // few cycles.
+  task automatic expect_marker_after_take(string what, int marks_before);
+    int wait_cycles = 0;
+    while (ovf_marks == marks_before && wait_cycles < 12) begin
+      idle(1);
+      wait_cycles++;
+    end
+    expect_count(what, ovf_marks - marks_before, 1);
+    checks++;
+    if (wait_cycles > 4) fail($sformatf("marker came %0d cycles after the take", wait_cycles));
+  endtask
+
+  // Takes without limit, then the session is closed and left to drain.
+  task automatic release_takes();
+    main_pops_left = -1;
+    barrier_pops_left = -1;
+    idle(40);
+    disable_hart();
+    idle(20);
+  endtask
+
+  task automatic finish_loose(string name);
+    loose = 1'b0;
+    late_takes = 1'b0;
+    stall_mode = 1'b0;
+    honour_stall = 1'b0;
+    cfg_stall_limit = 16'd1024;
+    finish_scenario(name);
+  endtask
+
   // SCENARIOS
   // Expectations come from the packet format and the encoder notes: the
   // packet order in a group, the PMAP and JCOUNT ahead of each barrier, the
@@ -434,13 +511,8 @@ module tb_sbt_frontend;
   endtask
 
   task automatic first_sync();
-    record_t group[$];
     enable(Va48, 32, 8);
-    group = '{block(64'h1000, 6'd8, KindNone, 1'b0, '0, 2'd3, 32'h11)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h1000, group_time, 32'h11, 16'd0, 7'd0, ReasonRestart, 2'd3));
+    sync_block(64'h1000, 6'd8, 2'd3, 32'h11, ReasonRestart);
     finish_scenario("restart sync at the first traced block");
   endtask
 
@@ -460,8 +532,7 @@ module tb_sbt_frontend;
                                 BarTrap, 64'h1200, group_time, 32'h11, 16'd1, 7'h0b, 4'd0, 2'd3));
 
     // The handler block sends nothing and takes no entry.
-    group = '{block(64'hffff_8000_0000_0100, 6'd16, KindNone, 1'b0, '0, 2'd3, 32'h11)};
-    step(group);
+    step_block(64'hffff_8000_0000_0100, 6'd16, 2'd3, 32'h11);
     finish_scenario("trap record");
   endtask
 
@@ -563,8 +634,7 @@ module tb_sbt_frontend;
     expected_payloads.push_back(
         payload(BarSync, 64'ha000, four_time, 32'h43, 16'd0, 7'd0, ReasonContext, 2'd1));
 
-    group = '{block(64'ha100, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h33)};
-    step(group);
+    step_block(64'ha100, 6'd4, 2'd0, 32'h33);
     expect_entry(ctl(0, 0, 1, 0, BarSync, TgtNone, 0), '0, '0, '0, 32'h1, 5'd1, '0, '0, 1'b0);
     expected_payloads.push_back(
         payload(BarSync, 64'ha100, group_time, 32'h33, 16'd0, 7'd0, ReasonContext, 2'd0));
@@ -581,11 +651,8 @@ module tb_sbt_frontend;
     idle(40);
     drain = 1'b0;
     for (int index = 1; index <= SBT_EVQ_DEPTH + 8; index++) begin
-      base = 64'h10000 + 64'(index) * 64'h100;
-      group = '{
-          block(base, 6'd4, KindIjump, 1'b0, base + 64'h40, 2'd0, 32'h33),
-          block(base + 64'h40, 6'd4, KindJump, 1'b0, base + 64'h100, 2'd0, 32'h33)
-      };
+      base  = 64'h10000 + 64'(index) * 64'h100;
+      group = jump_pair(base, 32'h33);
       if (index == 1) begin
         group.push_front(block(base - 64'h10, 6'd4, KindBranch, 1'b0, 64'h0, 2'd0, 32'h33));
       end
@@ -594,8 +661,7 @@ module tb_sbt_frontend;
         expect_entry(ctl(1, 0, 0, 0, BarNone, TgtNone, 0), ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0),
                      '0, '0, '0, '0, base + 64'h40, '0, 1'b0);
       end else if (index <= SBT_EVQ_DEPTH) begin
-        expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h40,
-                     '0, 1'b0);
+        expect_indirect(base + 64'h40);
       end
     end
     idle(8);
@@ -607,11 +673,7 @@ module tb_sbt_frontend;
     idle(60);
     if (ovf_count_gray !== 32'd1) fail($sformatf("overflow count %h", ovf_count_gray));
 
-    group = '{block(64'h30000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h33)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h30000, group_time, 32'h33, 16'd0, 7'd0, ReasonOverflow, 2'd0));
+    sync_block(64'h30000, 6'd4, 2'd0, 32'h33, ReasonOverflow);
     finish_scenario("overflow marker after a drop");
   endtask
 
@@ -636,11 +698,7 @@ module tb_sbt_frontend;
   task automatic bmap_one();
     record_t group[$];
     enable(Va39, 1, 0);
-    group = '{block(64'h100, 6'd4, KindNone, 1'b0, '0, 2'd1, 32'h44)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h100, group_time, 32'h44, 16'd0, 7'd0, ReasonEnable, 2'd1));
+    sync_block(64'h100, 6'd4, 2'd1, 32'h44, ReasonEnable);
 
     group = '{
         block(64'h104, 6'd4, KindBranch, 1'b1, 64'h200, 2'd1, 32'h44),
@@ -658,9 +716,7 @@ module tb_sbt_frontend;
     expect_entry(ctl(0, 0, 0, 0, BarNone, TgtAddr, 0), '0, '0, '0, '0, '0, 64'hffff_ffc0_0000_0000,
                  '0, 1'b0);
 
-    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
-    expected_payloads.push_back(payload(
-                                BarStop, 64'hffff_ffc0_0000_0000, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    expect_stop(64'hffff_ffc0_0000_0000);
     idle(4);
     disable_hart();
     finish_scenario("BMAP=1 with four branches in one group");
@@ -671,7 +727,6 @@ module tb_sbt_frontend;
   // else, because the first group after the marker carries no other
   // barrier.
   task automatic recoveries();
-    record_t group[$];
     logic [63:0] base;
     logic [63:0] last_target;
     logic [63:0] sync_start;
@@ -679,25 +734,16 @@ module tb_sbt_frontend;
     int written_before;
     int drops_before;
     enable(Va48, 32, 0);
-    group = '{block(64'h60000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h70)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h60000, group_time, 32'h70, 16'd0, 7'd0, ReasonEnable, 2'd0));
+    sync_block(64'h60000, 6'd4, 2'd0, 32'h70, ReasonEnable);
     for (int round = 0; round < 3; round++) begin
       idle(40);
       drain = 1'b0;
       drops_before = drops;
       for (int index = 1; index <= SBT_EVQ_DEPTH + 6; index++) begin
         base = 64'h100000 * 64'(round + 1) + 64'(index) * 64'h100;
-        group = '{
-            block(base, 6'd4, KindIjump, 1'b0, base + 64'h40, 2'd0, 32'h70),
-            block(base + 64'h40, 6'd4, KindJump, 1'b0, base + 64'h100, 2'd0, 32'h70)
-        };
-        step(group);
+        step(jump_pair(base, 32'h70));
         if (index <= SBT_EVQ_DEPTH) begin
-          expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h40,
-                       '0, 1'b0);
+          expect_indirect(base + 64'h40);
           last_target = base + 64'h100;
         end
       end
@@ -710,19 +756,13 @@ module tb_sbt_frontend;
       expected_payloads.push_back(payload(BarOvf, last_target, '0, '0, 16'd1, 7'd0, 4'd0, 2'd0));
       idle(50);
       sync_start = 64'h500000 + 64'(round) * 64'h1000;
-      group = '{block(sync_start, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h70)};
-      step(group);
-      expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-      expected_payloads.push_back(
-          payload(BarSync, sync_start, group_time, 32'h70, 16'd0, 7'd0, ReasonOverflow, 2'd0));
+      sync_block(sync_start, 6'd4, 2'd0, 32'h70, ReasonOverflow);
       idle(8);
       expect_count("payloads charged for a recovery", bq_charged - charged_before, 2);
       expect_count("payloads expected for a recovery",
                    payload_count + int'(expected_payloads.size()) - written_before, 2);
     end
-    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
-    expected_payloads.push_back(payload(BarStop, sync_start + 64'h4, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0
-                                ));
+    expect_stop(sync_start + 64'h4);
     disable_hart();
     finish_scenario("three recoveries each charge OVF and the overflow sync");
   endtask
@@ -745,17 +785,12 @@ module tb_sbt_frontend;
     drops_before = drops;
     untraced_before = untraced_admits;
     marks_before = ovf_marks;
-    group = '{block(64'h40000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h55)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h40000, group_time, 32'h55, 16'd0, 7'd0, ReasonEnable, 2'd0));
+    sync_block(64'h40000, 6'd8, 2'd0, 32'h55, ReasonEnable);
     for (int index = 1; index <= SBT_EVQ_DEPTH - 2; index++) begin
       base  = 64'h40000 + 64'(index) * 64'h100;
       group = '{block(base, 6'd4, KindIjump, 1'b0, base + 64'h80, 2'd0, 32'h55)};
       step(group);
-      expect_entry(ctl(0, 0, 0, 0, BarNone, TgtIndirect, 0), '0, '0, '0, '0, '0, base + 64'h80, '0,
-                   1'b0);
+      expect_indirect(base + 64'h80);
       last_target = base + 64'h80;
     end
 
@@ -778,13 +813,8 @@ module tb_sbt_frontend;
     drain = 1'b1;
     idle(20);
     expect_count("overflow markers", ovf_marks - marks_before, 1);
-    group = '{block(64'h42000, 6'd4, KindNone, 1'b0, '0, 2'd0, 32'h55)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h42000, group_time, 32'h55, 16'd0, 7'd0, ReasonOverflow, 2'd0));
-    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
-    expected_payloads.push_back(payload(BarStop, 64'h42004, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    sync_block(64'h42000, 6'd4, 2'd0, 32'h55, ReasonOverflow);
+    expect_stop(64'h42004);
     idle(4);
     disable_hart();
     finish_scenario("filtered groups admitted without credit and never dropped");
@@ -798,11 +828,7 @@ module tb_sbt_frontend;
     int charges_before;
     enable(Va48, 32, 0);
     charges_before = charges.size();
-    group = '{block(64'h5000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h60)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h5000, group_time, 32'h60, 16'd0, 7'd0, ReasonEnable, 2'd0));
+    sync_block(64'h5000, 6'd8, 2'd0, 32'h60, ReasonEnable);
 
     group = '{
         block(64'h5008, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h60),
@@ -818,17 +844,10 @@ module tb_sbt_frontend;
     expected_payloads.push_back(payload(
                                 BarTrap, 64'h5100, group_time, 32'h62, 16'd0, 7'h08, 4'd0, 2'd3));
 
-    group = '{block(64'h9010, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h62)};
-    step(group);
-    group = '{block(64'h9014, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h63)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarSync, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b0);
-    expected_payloads.push_back(
-        payload(BarSync, 64'h9014, group_time, 32'h63, 16'd0, 7'd0, ReasonContext, 2'd3));
-    group = '{block(64'h9018, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h63)};
-    step(group);
-    expect_entry(ctl(0, 0, 0, 0, BarStop, TgtNone, 0), '0, '0, '0, '0, '0, '0, '0, 1'b1);
-    expected_payloads.push_back(payload(BarStop, 64'h901c, '0, '0, 16'd0, 7'd0, 4'd0, 2'd0));
+    step_block(64'h9010, 6'd4, 2'd3, 32'h62);
+    sync_block(64'h9014, 6'd4, 2'd3, 32'h63, ReasonContext);
+    step_block(64'h9018, 6'd4, 2'd3, 32'h63);
+    expect_stop(64'h901c);
     idle(4);
     disable_hart();
     checks++;
@@ -848,24 +867,12 @@ module tb_sbt_frontend;
     record_t group[$];
     logic [63:0] base;
     int drops_before;
-    cfg_stall_limit = 16'd200;
-    enable(Va48, 8, 0, 4'hf, 1'b1);
-    loose = 1'b1;
-    stall_mode = 1'b1;
-    honour_stall = 1'b1;
-    longest_stall = 0;
+    start_stall_mode(200, 1'b0);
     drops_before = drops;
     for (int round = 0; round < 2; round++) begin
       drain = 1'b0;
       for (int index = 0; index < 150; index++) begin
-        base = 64'h200000 + 64'(index) * 64'h100;
-        group = '{
-            block(base, 6'd8, KindBranch, 1'b0, base + 64'h40, 2'd0, 32'h77),
-            trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h78),
-            block(base + 64'h80, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h79),
-            trap(base + 64'h84, base + 64'h90, 7'h09, 2'd3, 32'h78)
-        };
-        step(group);
+        step(two_trap_group(64'h200000 + 64'(index) * 64'h100));
       end
       drain = 1'b1;
       idle(80);
@@ -891,11 +898,7 @@ module tb_sbt_frontend;
     idle(20);
     checks++;
     if (loose_payloads == 0 || loose_entries == 0) fail("no entries written in stall mode");
-    loose = 1'b0;
-    stall_mode = 1'b0;
-    honour_stall = 1'b0;
-    cfg_stall_limit = 16'd1024;
-    finish_scenario("stall mode with two traps a group drops nothing below the limit");
+    finish_loose("stall mode with two traps a group drops nothing below the limit");
   endtask
 
   // DELAYED CREDIT RETURN
@@ -911,11 +914,7 @@ module tb_sbt_frontend;
     logic [63:0] base;
     int drops_before;
     int marks_before;
-    int wait_cycles;
-    enable(Va48, 32, 0);
-    loose = 1'b1;
-    late_takes = 1'b1;
-    drain = 1'b0;
+    start_late_takes();
     drops_before = drops;
     marks_before = ovf_marks;
     for (int index = 0; index < SBT_EVQ_DEPTH + 3; index++) begin
@@ -934,26 +933,12 @@ module tb_sbt_frontend;
     idle(12);
     expect_count("overflow markers with one main credit back", ovf_marks - marks_before, 0);
 
-    // The second take must bring the marker within a few cycles.
     main_pops_left = 1;
-    wait_cycles = 0;
-    while (ovf_marks == marks_before && wait_cycles < 12) begin
-      idle(1);
-      wait_cycles++;
-    end
-    expect_count("overflow markers with two main credits back", ovf_marks - marks_before, 1);
-    checks++;
-    if (wait_cycles > 4) fail($sformatf("marker came %0d cycles after the take", wait_cycles));
+    expect_marker_after_take("overflow markers with two main credits back", marks_before);
 
-    main_pops_left = -1;
-    barrier_pops_left = -1;
-    idle(40);
-    disable_hart();
-    idle(20);
+    release_takes();
     expect_count("main entries left", main_fill, 0);
-    loose = 1'b0;
-    late_takes = 1'b0;
-    finish_scenario("late takes at the full end of the main queue");
+    finish_loose("late takes at the full end of the main queue");
   endtask
 
   // Every group changes context in each of its four lanes, so it writes four
@@ -964,12 +949,8 @@ module tb_sbt_frontend;
     logic [63:0] base;
     int drops_before;
     int marks_before;
-    int wait_cycles;
     int held;
-    enable(Va48, 32, 0);
-    loose = 1'b1;
-    late_takes = 1'b1;
-    drain = 1'b0;
+    start_late_takes();
     drops_before = drops;
     marks_before = ovf_marks;
     for (int index = 0; index < 20; index++) begin
@@ -995,39 +976,21 @@ module tb_sbt_frontend;
     expect_count("overflow markers with five payload credits back", ovf_marks - marks_before, 0);
 
     barrier_pops_left = 1;
-    wait_cycles = 0;
-    while (ovf_marks == marks_before && wait_cycles < 12) begin
-      idle(1);
-      wait_cycles++;
-    end
-    expect_count("overflow markers with six payload credits back", ovf_marks - marks_before, 1);
-    checks++;
-    if (wait_cycles > 4) fail($sformatf("marker came %0d cycles after the take", wait_cycles));
+    expect_marker_after_take("overflow markers with six payload credits back", marks_before);
 
-    main_pops_left = -1;
-    barrier_pops_left = -1;
-    idle(40);
-    disable_hart();
-    idle(20);
+    release_takes();
     expect_count("payloads left", barrier_fill, 0);
-    loose = 1'b0;
-    late_takes = 1'b0;
-    finish_scenario("late takes at the full end of the barrier queue");
+    finish_loose("late takes at the full end of the barrier queue");
   endtask
 
   // The last entries and payloads of a session are held in the queues for
   // a while and then taken a cycle late, the payloads first. The front end
   // must not report idle before every take has reached it.
   task automatic late_takes_empty_end();
-    record_t group[$];
     int idle_before;
     idle_before = idle_while_held;
-    enable(Va48, 32, 0);
-    loose = 1'b1;
-    late_takes = 1'b1;
-    drain = 1'b0;
-    group = '{block(64'h78000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h99)};
-    step(group);
+    start_late_takes();
+    step_block(64'h78000, 6'd8, 2'd0, 32'h99);
     disable_hart();
     idle(20);
     checks++;
@@ -1044,38 +1007,21 @@ module tb_sbt_frontend;
     checks++;
     if (!fe_idle) fail("not idle after the last late take");
     expect_count("cycles idle while an entry was held", idle_while_held - idle_before, 0);
-    loose = 1'b0;
-    late_takes = 1'b0;
-    finish_scenario("late takes at the empty end of both queues");
+    finish_loose("late takes at the empty end of both queues");
   endtask
 
   // Stall mode with the FIFO held full: the queues drain one entry and one
   // payload every few cycles, each take a cycle late, and every group holds
   // two trap records. No group may be dropped while STALL_LIMIT holds.
   task automatic late_takes_stall();
-    record_t group[$];
-    logic [63:0] base;
     int drops_before;
-    cfg_stall_limit = 16'd600;
-    enable(Va48, 8, 0, 4'hf, 1'b1);
-    loose = 1'b1;
-    stall_mode = 1'b1;
-    honour_stall = 1'b1;
-    late_takes = 1'b1;
-    longest_stall = 0;
+    start_stall_mode(600, 1'b1);
     drops_before = drops;
     drain = 1'b1;
     for (int index = 0; index < 400; index++) begin
-      base = 64'h400000 + 64'(index) * 64'h100;
-      group = '{
-          block(base, 6'd8, KindBranch, 1'b0, base + 64'h40, 2'd0, 32'h77),
-          trap(base + 64'h8, base + 64'h80, 7'h08, 2'd3, 32'h78),
-          block(base + 64'h80, 6'd4, KindNone, 1'b0, '0, 2'd3, 32'h79),
-          trap(base + 64'h84, base + 64'h90, 7'h09, 2'd3, 32'h78)
-      };
       main_pops_left = (index % 3 == 0) ? 1 : 0;
       barrier_pops_left = (index % 3 == 0) ? 2 : 0;
-      step(group);
+      step(two_trap_group(64'h400000 + 64'(index) * 64'h100));
     end
     main_pops_left = -1;
     barrier_pops_left = -1;
@@ -1087,12 +1033,7 @@ module tb_sbt_frontend;
     idle(200);
     disable_hart();
     idle(20);
-    loose = 1'b0;
-    stall_mode = 1'b0;
-    honour_stall = 1'b0;
-    late_takes = 1'b0;
-    cfg_stall_limit = 16'd1024;
-    finish_scenario("stall with late takes and two traps a group drops nothing");
+    finish_loose("stall with late takes and two traps a group drops nothing");
   endtask
 
   initial begin
