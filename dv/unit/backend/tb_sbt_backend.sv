@@ -87,6 +87,14 @@ module tb_sbt_backend;
     return entry;
   endfunction
 
+  // A lane's target kind and slot, and the address in that slot
+  function automatic void add_target(inout entry_t entry, input int lane, input bit slot,
+                                     input logic [1:0] kind, input logic [63:0] address);
+    entry.tgt[lane] = kind;
+    entry.tsel[lane] = slot;
+    entry.target[slot] = address;
+  endfunction
+
   function automatic payload_t new_payload(input logic [63:0] addr, input logic [3:0] reason);
     payload_t payload;
     payload.addr = addr;
@@ -497,9 +505,7 @@ module tb_sbt_backend;
     entry.barrier[2] = SBT_BAR_TRAP;
     entry.tsel[2] = 1'b0;
     entry.target[0] = H;
-    entry.tgt[3] = SBT_TGT_INDIRECT;
-    entry.tsel[3] = 1'b1;
-    entry.target[1] = T;
+    add_target(entry, 3, 1'b1, SBT_TGT_INDIRECT, T);
     entry.map = 32'h1;
     entry.map_count = 5'd1;
     payloads = '{
@@ -515,22 +521,16 @@ module tb_sbt_backend;
     // Periodic SYNC and an indirect jump in one lane. The entry before it
     // fills the cache with the same target, which the SYNC must invalidate.
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.tgt[1] = SBT_TGT_INDIRECT;
-    entry.tsel[1] = 1'b1;
-    entry.target[0] = 64'h0000_0000_4000_2000;
-    entry.target[1] = 64'h0000_0000_4000_2000;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4000_2000);
+    add_target(entry, 1, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_4000_2000);
     payloads.delete();
     send(entry, payloads, {tag, " fill"});
     hand(0, 1, 64'h0, 1, 1'b0, 1'b1, 1);
 
     entry = empty_entry();
     entry.barrier[0] = SBT_BAR_SYNC;
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.target[0] = 64'h0000_0000_4000_2000;
-    entry.tgt[1] = SBT_TGT_INDIRECT;
-    entry.tsel[1] = 1'b1;
-    entry.target[1] = 64'h0000_0000_4000_2000;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4000_2000);
+    add_target(entry, 1, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_4000_2000);
     payloads = '{new_payload(64'h0000_0000_4000_0000, SBT_REASON_PERIODIC)};
     send(entry, payloads, {tag, " periodic sync and jump"});
     hand_lanes('{4'b1111});
@@ -541,8 +541,7 @@ module tb_sbt_backend;
     entry = empty_entry();
     entry.map_bit[0] = 1'b1;
     entry.value[0] = 1'b1;
-    entry.tgt[0] = SBT_TGT_REF;
-    entry.target[0] = 64'h0000_0000_4000_3000;
+    add_target(entry, 0, 1'b0, SBT_TGT_REF, 64'h0000_0000_4000_3000);
     entry.barrier[1] = SBT_BAR_TRAP;
     entry.tsel[1] = 1'b1;
     entry.target[1] = 64'h0000_0000_0000_0800;
@@ -552,8 +551,7 @@ module tb_sbt_backend;
     hand(0, 0, 64'hfc, 1, 1'b0, 1'b0, 0);
 
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_ADDR;
-    entry.target[0] = 64'h0000_0000_0000_0810;
+    add_target(entry, 0, 1'b0, SBT_TGT_ADDR, 64'h0000_0000_0000_0810);
     payloads.delete();
     send(entry, payloads, {tag, " xret"});
     hand(0, 0, 64'h10, 1, 1'b0, 1'b0, 0);
@@ -561,55 +559,42 @@ module tb_sbt_backend;
     // Four targets over two entries. The second entry's first lookup hits
     // what the previous pass inserted.
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.target[0] = 64'h0000_0000_4001_0000;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4001_0000);
     entry.map_bit[1] = 1'b1;
-    entry.tgt[2] = SBT_TGT_ADDR;
-    entry.tsel[2] = 1'b1;
-    entry.target[1] = 64'h0000_0000_4001_0040;
+    add_target(entry, 2, 1'b1, SBT_TGT_ADDR, 64'h0000_0000_4001_0040);
     send(entry, payloads, {tag, " targets 1 and 2"});
     hand(0, 0, 64'h4000_f7f0, 4, 1'b0, 1'b0, 0);
     hand(0, 1, 64'h40, 1, 1'b0, 1'b0, 0);
 
     entry = empty_entry();
-    entry.tgt[1] = SBT_TGT_INDIRECT;
-    entry.tsel[1] = 1'b1;
-    entry.target[1] = 64'h0000_0000_4001_0000;
-    entry.tgt[3] = SBT_TGT_INDIRECT;
-    entry.tsel[3] = 1'b0;
-    entry.target[0] = 64'h0000_0000_4001_1000;
+    add_target(entry, 1, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_4001_0000);
+    add_target(entry, 3, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4001_1000);
     send(entry, payloads, {tag, " targets 3 and 4"});
     hand(0, 0, 64'hc0, 1, 1'b0, 1'b1, 0);
     hand(0, 1, 64'h1000, 2, 1'b0, 1'b0, 0);
 
     // Hits on the entries the previous pass inserted, from either op
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.target[0] = 64'h0000_0000_4002_0000;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4002_0000);
     send(entry, payloads, {tag, " insert b1"});
     hand(0, 0, 64'hf000, 3, 1'b0, 1'b0, 0);
 
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.target[0] = 64'h0000_0000_4002_0100;
-    entry.tgt[1] = SBT_TGT_INDIRECT;
-    entry.tsel[1] = 1'b1;
-    entry.target[1] = 64'h0000_0000_4002_0000;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4002_0100);
+    add_target(entry, 1, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_4002_0000);
     send(entry, payloads, {tag, " insert b2, hit b1"});
     hand(0, 0, 64'h100, 2, 1'b0, 1'b0, 0);
     hand(0, 1, 64'hff00, 2, 1'b0, 1'b1, 2);
 
     entry = empty_entry();
-    entry.tgt[2] = SBT_TGT_INDIRECT;
-    entry.target[0] = 64'h0000_0000_4002_0100;
+    add_target(entry, 2, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_4002_0100);
     send(entry, payloads, {tag, " hit b2"});
     hand(0, 0, 64'h100, 2, 1'b0, 1'b1, 3);
 
     // Three passes: SYNC and a target, a TRAP, a STOP
     entry = empty_entry();
     entry.barrier[0] = SBT_BAR_SYNC;
-    entry.tgt[1] = SBT_TGT_ADDR;
-    entry.target[0] = 64'h0000_1000_0000_0100;
+    add_target(entry, 1, 1'b0, SBT_TGT_ADDR, 64'h0000_1000_0000_0100);
     entry.barrier[2] = SBT_BAR_TRAP;
     entry.tsel[2] = 1'b1;
     entry.target[1] = 64'hffff_ffff_ffff_f000;
@@ -628,8 +613,7 @@ module tb_sbt_backend;
 
     // Three passes split by compressions and barriers together
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_ADDR;
-    entry.target[0] = 64'h0000_1000_0000_0200;
+    add_target(entry, 0, 1'b0, SBT_TGT_ADDR, 64'h0000_1000_0000_0200);
     entry.barrier[1] = SBT_BAR_TRAP;
     entry.tsel[1] = 1'b1;
     entry.target[1] = 64'h0000_0000_0000_4000;
@@ -681,28 +665,19 @@ module tb_sbt_backend;
     payloads.delete();
     for (int n = 0; n < 2; n++) begin
       entry = empty_entry();
-      entry.tgt[0] = SBT_TGT_INDIRECT;
-      entry.tgt[2] = SBT_TGT_INDIRECT;
-      entry.tsel[2] = 1'b1;
-      entry.target[0] = 64'h0000_0000_5000_0100 + 64'(n * 2 * 'h100);
-      entry.target[1] = 64'h0000_0000_5000_0200 + 64'(n * 2 * 'h100);
+      add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0100 + 64'(n * 2 * 'h100));
+      add_target(entry, 2, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0200 + 64'(n * 2 * 'h100));
       send(entry, payloads, $sformatf("evict fill %0d", n));
     end
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.tgt[1] = SBT_TGT_INDIRECT;
-    entry.tsel[1] = 1'b1;
-    entry.target[0] = 64'h0000_0000_5000_0500;
-    entry.target[1] = 64'h0000_0000_5000_0100;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0500);
+    add_target(entry, 1, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0100);
     send(entry, payloads, "evict first");
     hand(0, 0, 64'h100, 2, 1'b0, 1'b0, 0);
     hand(0, 1, 64'hfc00, 2, 1'b0, 1'b0, 0);
     entry = empty_entry();
-    entry.tgt[0] = SBT_TGT_INDIRECT;
-    entry.tgt[3] = SBT_TGT_INDIRECT;
-    entry.tsel[3] = 1'b1;
-    entry.target[0] = 64'h0000_0000_5000_0200;
-    entry.target[1] = 64'h0000_0000_5000_0500;
+    add_target(entry, 0, 1'b0, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0200);
+    add_target(entry, 3, 1'b1, SBT_TGT_INDIRECT, 64'h0000_0000_5000_0500);
     send(entry, payloads, "evict second");
     hand(0, 0, 64'h100, 2, 1'b0, 1'b0, 0);
     hand(0, 1, 64'h300, 2, 1'b0, 1'b1, 0);
@@ -813,6 +788,12 @@ module tb_sbt_backend;
       fail($sformatf("%s: ready never rose as a pass arrived behind a full slot", name));
   endtask
 
+  // New walk start and target pool at the current VA width
+  function automatic void scatter_addresses();
+    walk = canonical({$urandom, $urandom}, va);
+    foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
+  endfunction
+
   // SEQUENCE
   int unsigned seed;
   bit skid_only;
@@ -857,8 +838,7 @@ module tb_sbt_backend;
       for (int phase = 0; phase < 8; phase++) begin
         configure(widths[phase%4], $urandom_range(1, 32), sizes[(phase+phase/4)%4], $urandom_range(
                   32));
-        walk = canonical({$urandom, $urandom}, va);
-        foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
+        scatter_addresses();
         barrier_percent = phase % 2 == 1 ? 7 : 2;
         ready_percent   = phase >= 4 ? 50 : 100;
         evq_gap_percent = phase >= 2 ? 20 : 0;
@@ -870,8 +850,7 @@ module tb_sbt_backend;
 
     // Skid slot under set ready patterns, with late payloads and gaps
     configure(48, 8, 8, 16);
-    walk = canonical({$urandom, $urandom}, va);
-    foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
+    scatter_addresses();
     barrier_percent = 7;
     evq_gap_percent = 0;
     bq_gap_percent  = 20;
