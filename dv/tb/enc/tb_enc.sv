@@ -61,39 +61,7 @@ module tb_enc;
 
   assign rif.stall = stall;
 
-  sbt_encoder dut (
-      .clk_core       (clk_core),
-      .rst_core_n     (rst_core_n),
-      .rt_valid       (rt_valid),
-      .rt_start       (rt_start),
-      .rt_count       (rt_count),
-      .rt_size        (rt_size),
-      .rt_kind        (rt_kind),
-      .rt_taken       (rt_taken),
-      .rt_target      (rt_target),
-      .rt_priv        (rt_priv),
-      .rt_context     (rt_context),
-      .rt_cause       (rt_cause),
-      .stall          (stall),
-      .trigger        (trigger),
-      .time_count     (time_count),
-      .cfg_hart       (cfg_hart),
-      .cfg_sync_per   (cfg_sync_per),
-      .cfg_stall_limit(cfg_stall_limit),
-      .cfg_ovf_space  (cfg_ovf_space),
-      .cfg_cmp_addr   (cfg_cmp_addr),
-      .cfg_ctx_value  (cfg_ctx_value),
-      .cfg_ctx_mask   (cfg_ctx_mask),
-      .cfg_cmp_ctrl   (cfg_cmp_ctrl),
-      .hart_enable    (hart_enable),
-      .fabric_reset   (fabric_reset),
-      .fifo_free      (fifo_free),
-      .fifo_wr_valid  (fifo_wr_valid),
-      .fifo_wr_data   (fifo_wr_data),
-      .fifo_wr_entry  (fifo_wr_entry),
-      .enc_idle       (enc_idle),
-      .ovf_count_gray (ovf_count_gray)
-  );
+  sbt_encoder dut (.*);
 
   sbt_tb_enc_fifo fifo (
       .clk     (clk_core),
@@ -359,8 +327,22 @@ module tb_enc;
     finish_run(1'b0);
   endtask
 
-  task automatic test_stall_limit();
+  // Trap pairs: a branch and a trap, then the handler's block and xret
+  function automatic void push_trap_pairs(int count);
     record_queue_t group;
+    repeat (count) begin
+      group.delete();
+      group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
+      group.push_back(synth.trap(8, 3));
+      core.push_group(group);
+      group.delete();
+      group.push_back(synth.block(KIND_NONE, 2));
+      group.push_back(synth.block(KIND_XRET, 1));
+      core.push_group(group);
+    end
+  endfunction
+
+  task automatic test_stall_limit();
     int limit = int'(cfg_stall_limit);
     longint unsigned drops_before;
     if (cfg_hart[28] !== 1'b1) fail("stall test needs STALL_EN in the configuration");
@@ -371,16 +353,7 @@ module tb_enc;
 
     // TRAP BURST, FIFO FULL BELOW THE LIMIT
     fifo.hold = 1'b1;
-    for (int i = 0; i < 3 * limit; i++) begin
-      group.delete();
-      group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
-      group.push_back(synth.trap(8, 3));
-      core.push_group(group);
-      group.delete();
-      group.push_back(synth.block(KIND_NONE, 2));
-      group.push_back(synth.block(KIND_XRET, 1));
-      core.push_group(group);
-    end
+    push_trap_pairs(3 * limit);
     wait_cycles(limit / 2);
     fifo.hold = 1'b0;
     wait_plan_empty();
@@ -391,16 +364,7 @@ module tb_enc;
     // FIFO FULL BEYOND THE LIMIT
     drops_before = drops[0];
     fifo.hold = 1'b1;
-    for (int i = 0; i < 6 * limit; i++) begin
-      group.delete();
-      group.push_back(synth.block(KIND_BRANCH, 1, rng.chance(50)));
-      group.push_back(synth.trap(8, 3));
-      core.push_group(group);
-      group.delete();
-      group.push_back(synth.block(KIND_NONE, 2));
-      group.push_back(synth.block(KIND_XRET, 1));
-      core.push_group(group);
-    end
+    push_trap_pairs(6 * limit);
     wait_cycles(3 * limit);
     fifo.hold = 1'b0;
     wait_plan_empty();
@@ -790,28 +754,25 @@ module tb_enc;
     end
   endtask
 
-  task automatic traffic_until_drop(int mode, int limit);
-    longint unsigned previous = drops[0];
+  // Traffic until the drop count moves, or the marker count with marker set
+  task automatic traffic_until(bit marker, int mode, int limit);
+    longint unsigned previous = marker ? ovf_marks[0] : drops[0];
     int waited = 0;
-    while (drops[0] == previous && waited < limit) begin
+    while ((marker ? ovf_marks[0] : drops[0]) == previous && waited < limit) begin
       run_traffic(1, mode);
       waited++;
     end
-    if (drops[0] == previous) fail($sformatf("no group dropped within %0d cycles", limit));
+    if ((marker ? ovf_marks[0] : drops[0]) == previous)
+      fail(marker ? $sformatf("no overflow marker within %0d cycles", limit) : $sformatf(
+           "no group dropped within %0d cycles", limit));
+  endtask
+
+  task automatic traffic_until_drop(int mode, int limit);
+    traffic_until(1'b0, mode, limit);
   endtask
 
   task automatic traffic_until_marker(int mode, int limit);
-    longint unsigned previous = ovf_marks[0];
-    int waited = 0;
-    while (ovf_marks[0] == previous && waited < limit) begin
-      run_traffic(1, mode);
-      waited++;
-    end
-    if (ovf_marks[0] == previous) fail($sformatf("no overflow marker within %0d cycles", limit));
-  endtask
-
-  task automatic let_plan_out();
-    while (core.group_plan.size() > 0) @(posedge clk_core);
+    traffic_until(1'b1, mode, limit);
   endtask
 
   // End on admitted groups, so that the last overflow gap closes with a SYNC
@@ -820,12 +781,12 @@ module tb_enc;
     fifo.hold = 1'b0;
     fifo.drain_percent = 100;
     if (in_drop[0]) traffic_until_marker(mode, 4000);
-    let_plan_out();
+    wait_plan_empty();
     repeat (40) begin
       push_walk(walk_filler());
       core.push_idle(4);
     end
-    let_plan_out();
+    wait_plan_empty();
   endtask
 
   // STORAGE TESTS
@@ -846,11 +807,11 @@ module tb_enc;
       group.push_back(walk.block(rng.chance(50) ? KIND_NONE : KIND_BRANCH));
       if (rng.chance(40)) group.push_back(walk.block(KIND_BRANCH, 1));
       push_walk(group);
-      if (core.group_plan.size() > 16) let_plan_out();
+      if (core.group_plan.size() > 16) wait_plan_empty();
       if (rng.chance(30)) core.push_idle(1);
       if (rng.chance(3)) fifo.drain_percent = rng.between(80, 100);
     end
-    let_plan_out();
+    wait_plan_empty();
     finish_checked(1'b1, 1'b0, "periodic_target=30");
   endtask
 
@@ -890,27 +851,33 @@ module tb_enc;
       push_walk(group);
       if (rng.chance(30)) push_walk(walk_filler());
       core.push_idle(rng.between(2, 8));
-      if (core.group_plan.size() > 16) let_plan_out();
+      if (core.group_plan.size() > 16) wait_plan_empty();
     end
-    let_plan_out();
+    wait_plan_empty();
     finish_checked(1'b1, 1'b0, "return_trap=100");
   endtask
 
-  // Tens of overflows, each held into the drop for a while, with traps and
-  // context changes around every recovery.
-  task automatic test_overflow_recovery();
+  // Overflow episodes of one traffic mode, each held into the drop for a
+  // while and let go at a drawn drain rate.
+  task automatic overflow_episodes(int mode, int warm_up, int episodes, int held_most,
+                                   int drain_least, int after_least, int after_most);
     set_enable(1'b1);
-    run_traffic(50, TRAFFIC_TRAPS);
-    for (int episode = 0; episode < 40; episode++) begin
+    run_traffic(warm_up, mode);
+    for (int episode = 0; episode < episodes; episode++) begin
       fifo.hold = 1'b1;
-      traffic_until_drop(TRAFFIC_TRAPS, 4000);
-      run_traffic(rng.between(0, 40), TRAFFIC_TRAPS);
+      traffic_until_drop(mode, 4000);
+      run_traffic(rng.between(0, held_most), mode);
       fifo.hold = 1'b0;
-      fifo.drain_percent = rng.between(50, 100);
-      traffic_until_marker(TRAFFIC_TRAPS, 4000);
-      run_traffic(rng.between(0, 150), TRAFFIC_TRAPS);
+      fifo.drain_percent = rng.between(drain_least, 100);
+      traffic_until_marker(mode, 4000);
+      run_traffic(rng.between(after_least, after_most), mode);
     end
-    settle(TRAFFIC_TRAPS);
+    settle(mode);
+  endtask
+
+  // Tens of overflows with traps and context changes around every recovery
+  task automatic test_overflow_recovery();
+    overflow_episodes(TRAFFIC_TRAPS, 50, 40, 40, 50, 0, 150);
     note($sformatf("%0d overflow markers", ovf_marks[0]));
     finish_checked(1'b1, 1'b0, "overflow_sync=40");
   endtask
@@ -966,7 +933,7 @@ module tb_enc;
       traffic_until_marker(TRAFFIC_TWO_TRAPS, 4000);
       run_traffic(rng.between(20, 200), TRAFFIC_TWO_TRAPS);
     end
-    let_plan_out();
+    wait_plan_empty();
     wait_cycles(100);
     check_stall_drops = 1'b0;
     note($sformatf(
@@ -983,18 +950,7 @@ module tb_enc;
   // Groups of four barriers each with the FIFO held, so the barrier payloads
   // outrun the main entries.
   task automatic test_barrier_full();
-    set_enable(1'b1);
-    run_traffic(30, TRAFFIC_BARRIERS);
-    for (int round = 0; round < 10; round++) begin
-      fifo.hold = 1'b1;
-      traffic_until_drop(TRAFFIC_BARRIERS, 4000);
-      run_traffic(rng.between(0, 30), TRAFFIC_BARRIERS);
-      fifo.hold = 1'b0;
-      fifo.drain_percent = rng.between(40, 100);
-      traffic_until_marker(TRAFFIC_BARRIERS, 4000);
-      run_traffic(rng.between(20, 200), TRAFFIC_BARRIERS);
-    end
-    settle(TRAFFIC_BARRIERS);
+    overflow_episodes(TRAFFIC_BARRIERS, 30, 10, 30, 40, 20, 200);
     finish_checked(1'b1, 1'b0, "four_barriers=200 overflow_sync=10");
   endtask
 
@@ -1063,10 +1019,10 @@ module tb_enc;
       endcase
       repeat (rng.between(0, 2)) push_walk(walk_filler());
       core.push_idle(rng.between(3, 8));
-      if (core.group_plan.size() > 16) let_plan_out();
+      if (core.group_plan.size() > 16) wait_plan_empty();
     end
     repeat (5) push_walk(walk_filler());
-    let_plan_out();
+    wait_plan_empty();
     finish_checked(1'b1, 1'b1, "three_compressions=40 three_barriers=60 four_items=40");
   endtask
 
