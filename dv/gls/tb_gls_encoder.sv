@@ -52,37 +52,13 @@ module tb_gls_encoder;
   reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;
 
   sbt_encoder dut (
-      .clk_core       (clk_core),
-      .rst_core_n     (rst_core_n),
-      .rt_valid       (rt_valid),
-      .rt_start       (rt_start),
-      .rt_count       (rt_count),
-      .rt_size        (rt_size),
-      .rt_kind        (rt_kind),
-      .rt_taken       (rt_taken),
-      .rt_target      (rt_target),
-      .rt_priv        (rt_priv),
-      .rt_context     (rt_context),
-      .rt_cause       (rt_cause),
-      .stall          (stall),
-      .trigger        (trigger),
-      .time_count     (time_count),
-      .cfg_hart       (cfg_hart),
-      .cfg_sync_per   (cfg_sync_per),
       .cfg_stall_limit({SBT_STALL_LIMIT_CYCLES_WIDTH{1'b1}}),
-      .cfg_ovf_space  (OVF_SPACE),
-      .cfg_cmp_addr   ({SBT_FAB_CMP_ADDR_N * SBT_ADDR_W{1'b0}}),
-      .cfg_ctx_value  ({SBT_FAB_CMP_CTX_N * SBT_CTX_W{1'b0}}),
-      .cfg_ctx_mask   ({SBT_FAB_CMP_CTX_N * SBT_CTX_W{1'b0}}),
-      .cfg_cmp_ctrl   ({SBT_FAB_CMP_CTRL_W{1'b0}}),
-      .hart_enable    (hart_enable),
-      .fabric_reset   (fabric_reset),
-      .fifo_free      (fifo_free),
-      .fifo_wr_valid  (fifo_wr_valid),
-      .fifo_wr_data   (fifo_wr_data),
-      .fifo_wr_entry  (fifo_wr_entry),
-      .enc_idle       (enc_idle),
-      .ovf_count_gray (ovf_count_gray)
+      .cfg_ovf_space(OVF_SPACE),
+      .cfg_cmp_addr({SBT_FAB_CMP_ADDR_N * SBT_ADDR_W{1'b0}}),
+      .cfg_ctx_value({SBT_FAB_CMP_CTX_N * SBT_CTX_W{1'b0}}),
+      .cfg_ctx_mask({SBT_FAB_CMP_CTX_N * SBT_CTX_W{1'b0}}),
+      .cfg_cmp_ctrl({SBT_FAB_CMP_CTRL_W{1'b0}}),
+      .*
   );
 
   // RUN STATE
@@ -126,20 +102,8 @@ module tb_gls_encoder;
   sbt_gls_replay #(
       .HART(0)
   ) replay (
-      .clk       (clk_core),
-      .cycle     (cycle),
-      .time_count(time_count),
-      .stall     (stall),
-      .rt_valid  (rt_valid),
-      .rt_start  (rt_start),
-      .rt_count  (rt_count),
-      .rt_size   (rt_size),
-      .rt_kind   (rt_kind),
-      .rt_taken  (rt_taken),
-      .rt_target (rt_target),
-      .rt_priv   (rt_priv),
-      .rt_context(rt_context),
-      .rt_cause  (rt_cause)
+      .clk(clk_core),
+      .*
   );
 
   // FIFO

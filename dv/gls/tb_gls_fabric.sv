@@ -122,77 +122,17 @@ module tb_gls_fabric;
       .NUM_HARTS(HARTS),
       .BUF_BYTES(BUF_BYTES)
   ) dut (
-      .clk_core    (clk_core),
-      .rst_core_n  (rst_core_n),
-      .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_n),
-      .rt_valid    (rt_valid),
-      .rt_start    (rt_start),
-      .rt_count    (rt_count),
-      .rt_size     (rt_size),
-      .rt_kind     (rt_kind),
-      .rt_taken    (rt_taken),
-      .rt_target   (rt_target),
-      .rt_priv     (rt_priv),
-      .rt_context  (rt_context),
-      .rt_cause    (rt_cause),
-      .stall       (stall),
-      .trigger     (trigger),
-      .time_gray   (time_gray),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       ({SBT_FAB_APB_PROT_W{1'b0}}),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .awvalid     (awvalid),
-      .awready     (awready),
-      .awaddr      (awaddr),
-      .awlen       (awlen),
-      .awsize      (awsize),
-      .awburst     (awburst),
-      .awid        (awid),
-      .awcache     (awcache),
-      .awprot      (awprot),
-      .wvalid      (wvalid),
-      .wready      (wready),
-      .wdata       (wdata),
-      .wstrb       (wstrb),
-      .wlast       (wlast),
-      .bvalid      (bvalid),
-      .bready      (bready),
-      .bresp       (bresp),
-      .bid         (bid)
+      .pprot({SBT_FAB_APB_PROT_W{1'b0}}),
+      .*
   );
 
   // AXI MEMORY
   // The top-level bench's memory model. It stays idle, and fails on any
   // AXI request, until a system-memory session opens its window.
   sbt_tb_axi_slave axi (
-      .clk    (clk_fabric),
-      .rst_n  (rst_fabric_n),
-      .awvalid(awvalid),
-      .awready(awready),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awid   (awid),
-      .awcache(awcache),
-      .awprot (awprot),
-      .wvalid (wvalid),
-      .wready (wready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .bvalid (bvalid),
-      .bready (bready),
-      .bresp  (bresp),
-      .bid    (bid)
+      .clk  (clk_fabric),
+      .rst_n(rst_fabric_n),
+      .*
   );
 
   // RUN STATE
