@@ -88,6 +88,7 @@ module tb_gls_encoder;
   integer unknown_flops;
   integer reset_flops;
   `include "reset_flops.svh"
+  `include "sbt_gls_reset_check.svh"
 
   // TIMEBASE AND LANES
   // The timebase steps every second cycle. It is set one edge ahead, so
@@ -213,17 +214,11 @@ module tb_gls_encoder;
     #1;
     rst_core_n = 1'b0;
     #(CORE_HALF_PS / 2);
-    check_reset_flops;
-    $display("reset flops before the first clock edge: %0d checked, %0d unknown", reset_flops,
-             unknown_flops);
-    if (unknown_flops != 0) fail("flops with a reset pin unknown in the reset");
-    if (reset_flops == 0) fail("no reset flop checked");
+    check_flops_in_reset;
     repeat (RESET_CYCLES) @(posedge clk_core);
     @(negedge clk_core);
     rst_core_n = 1'b1;
-    check_reset_flops;
-    $display("reset flops at the release: %0d checked, %0d unknown", reset_flops, unknown_flops);
-    if (unknown_flops != 0) fail("flops with a reset pin unknown after the reset");
+    check_flops_at_release;
     repeat (3) @(negedge clk_core);
     fabric_reset = 1'b0;
     wait (cycle == KNOWN_CYCLE + 1);

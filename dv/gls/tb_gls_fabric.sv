@@ -161,6 +161,7 @@ module tb_gls_fabric;
   // The list of the netlist's flops with an asynchronous reset or set pin
   // is made at build time.
   `include "reset_flops.svh"
+  `include "sbt_gls_reset_check.svh"
 
   // APB
   task apb_transfer;
@@ -342,19 +343,13 @@ module tb_gls_fabric;
     rst_core_n   = 1'b0;
     rst_fabric_n = 1'b0;
     #(CORE_HALF_PS / 2);
-    check_reset_flops;
-    $display("reset flops before the first clock edge: %0d checked, %0d unknown", reset_flops,
-             unknown_flops);
-    if (unknown_flops != 0) fail("flops with a reset pin unknown in the reset");
-    if (reset_flops == 0) fail("no reset flop checked");
+    check_flops_in_reset;
     repeat (RESET_CYCLES) @(posedge clk_fabric);
     @(negedge clk_fabric);
     rst_fabric_n = 1'b1;
     @(negedge clk_core);
     rst_core_n = 1'b1;
-    check_reset_flops;
-    $display("reset flops at the release: %0d checked, %0d unknown", reset_flops, unknown_flops);
-    if (unknown_flops != 0) fail("flops with a reset pin unknown after the reset");
+    check_flops_at_release;
     repeat (4) @(posedge clk_fabric);
     if ((^{stall, trigger, pready, pslverr, awvalid, wvalid, bready}) === 1'bx)
       fail("control output unknown after the reset");
