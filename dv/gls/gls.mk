@@ -200,7 +200,7 @@ gls-fabric-build: flow-home $(filter $(GLS_ROUTED_FABRIC_V),$(GLS_FABRIC_NETLIST
 	  --netlist $(GLS_FABRIC_NETLIST) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $(GLS_FABRIC_NETLIST) \
 	  --scope dut.u_fabric -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
-	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -Idv/tb/common -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
+	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
 	  dv/gls/sbt_gls_tb_pkg.sv $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv $(GLS_FABRIC_TB) \
 	  dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
 	  $(GLS_CELL_MODELS) $(GLS_FABRIC_DIR)/physical_cells.v $(GLS_FABRIC_NETLIST) \

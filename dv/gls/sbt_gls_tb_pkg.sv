@@ -15,6 +15,6 @@ package sbt_tb_pkg;
     $display("[%0t] %s", $time, message);
   endfunction
 
-  `include "sbt_tb_rand_source.svh"
+  `include "dv/tb/common/sbt_tb_rand_source.svh"
 
 endpackage

@@ -229,7 +229,7 @@ package sbt_tb_pkg;
     end
   endfunction
 
-  `include "sbt_tb_rand_source.svh"
+  `include "dv/tb/common/sbt_tb_rand_source.svh"
 
   // Consistent synthetic blocks for directed groups. Addresses stay
   // canonical for every VA, with handlers in the upper half.
