@@ -1902,6 +1902,21 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  // The debugger bring-up of the requirements into a 16 MB system-memory
+  // window. HART_EN resets to 0, so start_session writes it before CTRL.
+  task automatic test_debugger_bringup();
+    random_weights = 1'b0;
+    start_axi_programs(32'h0100_0000);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
+    if (sink_error || wrapped) fail("error or wrap in the bring-up session");
+    add_model_checks(1'b1);
+  endtask
+
   // The system-memory sink fills in stop-on-full mode: FULL is set, both
   // pointers read SINK_SIZE, and every hart keeps a whole-frame prefix.
   task automatic test_axi_stop_on_full();
@@ -2579,6 +2594,7 @@ module tb_top;
       "flush_core_stopped_reset": test_flush_core_stopped(1'b1);
       "window_read_write": test_window_read_write();
       "axi_sink": test_axi_sink();
+      "debugger_bringup": test_debugger_bringup();
       "axi_stop_on_full": test_axi_stop_on_full();
       "axi_wrap_decode": test_axi_wrap_decode();
       "axi_error_disable": test_axi_error_disable();
