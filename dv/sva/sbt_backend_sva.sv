@@ -219,6 +219,8 @@ module sbt_backend_sva (
   assert property (valid_s1 |-> last_s1 == lanes_s1[3]);
   s1_barrier_flag :
   assert property (valid_s1 |-> barrier_s1 == ((lanes_s1 & has_barrier_s1) != 4'd0));
+  s1_flags_idle :
+  assert property (!valid_s1 |-> !last_s1 && !barrier_s1);
 
   // Passes
   former_takes_pass :

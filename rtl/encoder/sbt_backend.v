@@ -223,9 +223,11 @@ module sbt_backend (
       sbt_be_barrier_s1 <= 1'b0;
       sbt_be_last_s1 <= 1'b0;
     end else if (sbt_be_advance) begin
+      // An empty queue's head is a RAM word never written, so the flags
+      // load from it only when it holds an entry.
       if (!sbt_be_valid_s1 || (sbt_be_go_s1 && sbt_be_last_s1)) begin
-        sbt_be_barrier_s1 <= sbt_be_select_new[SBT_LANES];
-        sbt_be_last_s1 <= sbt_be_select_new[SBT_LANES-1];
+        sbt_be_barrier_s1 <= evq_valid && sbt_be_select_new[SBT_LANES];
+        sbt_be_last_s1 <= evq_valid && sbt_be_select_new[SBT_LANES-1];
       end else if (sbt_be_go_s1) begin
         sbt_be_barrier_s1 <= sbt_be_select_next[SBT_LANES];
         sbt_be_last_s1 <= sbt_be_select_next[SBT_LANES-1];

@@ -767,10 +767,12 @@ module sbt_former (
       sbt_former_bar_ahead_s5 <= 1'b0;
       sbt_former_remain_s5 <= {REMAIN_W{1'b0}};
     end else if (former_ready) begin
-      sbt_former_have_s5 <= sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}};
-      sbt_former_finish_s5 <= sbt_former_finish_s4;
-      sbt_former_bar_ahead_s5 <= sbt_former_bar_ahead_s4;
-      sbt_former_remain_s5 <= sbt_former_remain_s4;
+      // Without a pass the stage 4 values come from registers never
+      // loaded, so the flags clear instead.
+      sbt_former_have_s5 <= pass_load && (sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}});
+      sbt_former_finish_s5 <= pass_load && sbt_former_finish_s4;
+      sbt_former_bar_ahead_s5 <= pass_load && sbt_former_bar_ahead_s4;
+      sbt_former_remain_s5 <= sbt_former_remain_s4 & {REMAIN_W{pass_load}};
     end else if (sbt_former_step) begin
       sbt_former_have_s5 <= sbt_former_next_at < sbt_former_total_s5;
       sbt_former_finish_s5 <= sbt_former_finish_step;
