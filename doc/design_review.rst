@@ -68,7 +68,7 @@ First review
      - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
-     - make synth-encoder. The flattened encoder meets setup with +241.5 ps at the slow corner before placement (+5.6 ps in the first build)
+     - make synth-encoder. The flattened encoder meets setup with +256.1 ps at the slow corner before placement (+5.6 ps in the first build)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -271,7 +271,17 @@ the run that now covers it.
      - The bench works out each hart's enable from its own APB transfers and logs it beside the ingress decisions. The model fails a group that is not traced while the hart is enabled, a group admitted or dropped while it is disabled, and a drop of a group that traces nothing, outside a stated window after each enable edge. The decode check no longer depends on the design having admitted a group.
      - every top-level test of the CI list and reset_fabric_trace, passing, and make model-test, passing
    * - C10
-     - Layout of the back-end block with the boundary delays of the SDC. Every input from the front end reaches its flop with a minimum input delay of 5% of the period, while the block's own clock tree adds 250 to 415 ps at the capturing flop, so about 1,700 boundary inputs each need 190 to 380 ps of hold buffers. At 45% utilization global routing failed on congestion near the pins, and at 30% the clock tree's hold repair stopped at the flow's buffer limit.
+     - Layout of the encoder blocks with the boundary delays of the SDC. The delays are taken from an ideal clock edge, while each block's own clock tree reaches its flops 370 to 415 ps late. Every boundary input then needs about 300 ps of hold buffers (over 1,100 inputs in the front end, 1,663 in the back end), and every output flop loses the insertion from the 35% of the period left to the block.
      - high
-     - Not fixed. The boundary budget gives complementary maximum delays that allow for each block's own clock insertion, but its minimum delays do not, and changing them relaxes a constraint, so the change waits for a review of the architecture. The block configs now let hold repair insert more buffers, and a second front-end attempt with that setting is running.
-     - make pnr-enc_back, failed twice (global routing congestion at 45% utilization, then the clock tree's hold repair at the buffer limit at 30%), and make pnr-enc_front, failed once in the same way (known issues)
+     - Partly. The blocks' timing repair may now insert hold buffers up to 80% of the instance count, and the pins are spread over the block edges, inputs on three and outputs on the fourth. The rest needs the boundary timed against a clock that carries the expected insertion, which relaxes a constraint of the architecture, so it waits for a review of the boundary budget.
+     - make pnr-enc_front, three runs: the first stopped at the hold buffer limit, the second and third passed the clock tree step and failed global routing (overflow 3,751, then 2,707 with the pin regions, where the outputs were 27.6 ps short of setup). make pnr-enc_back, two runs, failed on congestion and on the buffer limit (known issues)
+   * - C11
+     - The back end's pass flags and the former's pass flags, both added to drive the wide enables from flops, load from the queue head or the stage 4 values while no pass is there. The queue head is then a RAM word never written, so in the gate-level replay these flops left reset known and became unknown four cycles later, and with one netlist the unknown reached the outputs and the replay failed.
+     - medium
+     - The flags load a value only with an entry or a pass behind it and clear otherwise, and the back-end checker asserts that the s1 flags are low while s1 is empty.
+     - make gls (gls-encoder-sv48 and gls-encoder-sv39 on the new netlist), unit-backend and unit-former, and two deliberate test bugs on copies (the gating removed) killed by unit-backend
+   * - C12
+     - The flattened encoder kept +241.5 ps of clk_core setup slack, short of the 250 ps margin, on the path from the back end's skid valid through the pass selects into the former's byte count of a new pass.
+     - medium
+     - The byte count of a pass is summed as a short tree of terms that each depend on few pass bits, with the map bytes from a table by map count, instead of adding the candidate lengths.
+     - make synth-encoder (+256.1 ps, worst path now the former's beat step), unit-former, unit-backend and every encoder test of the CI list
