@@ -270,7 +270,9 @@ jump-target cache in that cycle.
   the queue head when a new entry is loaded and from the lanes not yet
   sent when the entry moves to its next pass. ``evq_pop`` is then a few
   gates on flops and on the queues' head valid. The checker compares both
-  flags with the pass selection while s1 holds an entry.
+  flags with the pass selection while s1 holds an entry. With the queue
+  empty its head is a RAM word never written, so the flags load only with
+  an entry behind them and clear otherwise.
 - The former's pass registers (557 bits) load on ``former_ready``.
   The former keeps four things about its window in flops: whether a
   packet is left, whether the next beat ends the pass, the bytes not yet
@@ -278,7 +280,13 @@ jump-target cache in that cycle.
   set from the pass as it loads and updated with every beat, so
   ``former_ready`` no longer passes through the packet window. The
   checker holds each flag against the window's own result in every cycle
-  in which a pass is held.
+  in which a pass is held. Without a pass to load they clear, for the
+  same reason as the back end's flags. The bytes of a new pass load
+  right behind the back end's skid select, so they are summed as a short
+  tree of terms that each depend on few pass bits (the map bytes from a
+  table by map count, the PMAP and jump count sizes, the barrier's fixed
+  bytes, and each op's trimmed bytes with its header byte) rather than
+  from the candidate lengths.
 - The packer takes a beat while its carry holds at most 16 bytes. An
   aligned beat, or any beat after a flush, also needs the next frame to
   start within the carry's first half, which after an odd number of words
