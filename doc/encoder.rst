@@ -554,6 +554,20 @@ on in ``syn/layout/``.
 * ``make pnr`` takes or lays out each block, then lays out the parent and
   runs the sign-off check of each unit that it laid out.
 
+The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
+
+* 30% utilization and a placement density of 0.50, because at 45% the
+  back end's global routing overflowed beside its boundary pins;
+* routing up to M5, with M6 and M7 left to the parent's power stripes and
+  wires over the block;
+* hold repair after the clock tree and after global routing may insert
+  buffers up to 80% of the instance count (``hold_repair.tcl``), because
+  every boundary input needs a chain of hold buffers (see the review
+  table, C10), which the flow's default limit of 20% does not allow;
+* pin regions (``pin_regions.tcl``): the retire or front-end inputs on
+  the left and bottom edges, the configuration and controls on the top
+  edge and the outputs on the right edge.
+
 Saved results
 ~~~~~~~~~~~~~
 
