@@ -1890,8 +1890,9 @@ module tb_top;
     hold_cores(1'b0);
   endtask
 
-  task automatic test_axi_sink();
-    start_axi_programs(32'h0010_0000);
+  // Whole programs into a window large enough for no wrap or error
+  task automatic run_axi_session(logic [31:0] size);
+    start_axi_programs(size);
     wait_cores_finished(200000);
     hold_cores(1'b1);
     core_cycles(20);
@@ -1902,19 +1903,15 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  task automatic test_axi_sink();
+    run_axi_session(32'h0010_0000);
+  endtask
+
   // The debugger bring-up of the requirements into a 16 MB system-memory
   // window. HART_EN resets to 0, so start_session writes it before CTRL.
   task automatic test_debugger_bringup();
     random_weights = 1'b0;
-    start_axi_programs(32'h0100_0000);
-    wait_cores_finished(200000);
-    hold_cores(1'b1);
-    core_cycles(20);
-    flush_session();
-    read_axi_sink();
-    if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
-    if (sink_error || wrapped) fail("error or wrap in the bring-up session");
-    add_model_checks(1'b1);
+    run_axi_session(32'h0100_0000);
   endtask
 
   // The system-memory sink fills in stop-on-full mode: FULL is set, both
