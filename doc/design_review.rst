@@ -78,7 +78,7 @@ First review
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (699,850 instances, timed at both clocks). make pnr has not been run, see the known issues
+     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (698,186 instances, timed at both clocks). make pnr has not been run, see the known issues
 
 Second review
 -------------
@@ -144,7 +144,7 @@ same way before the RTL was changed.
      - The event queue held four whole lane slots of about 1,130 bits in 32 entries of flops, split into field arrays, and the back end copied whole entries down four stages, so the encoder mapped to about 307,000 cells and the full-size synthesis did not finish.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
-     - make synth-encoder, 77,374 instances flattened and 81,952 cells with the units kept against 120,000, every unit in budget except the return stack at 15,315 against 15,000 (known issues)
+     - make synth-encoder, 77,166 instances flattened and 81,536 cells with the units kept against 120,000, every unit in budget except the return stack at 15,343 against 15,000 (known issues)
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
