@@ -191,7 +191,7 @@ stock flow, in the same way.
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
-     - make synth-units (front end +312.4 ps, back end +292.8 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check waits for make pnr
+     - make synth-units (front end +312.4 ps, back end +286.0 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check waits for make pnr
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
@@ -264,7 +264,7 @@ the run that now covers it.
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
      - Each enable's condition is worked out a cycle ahead and held in flops, and the checker compares the flops with the old combinational result in every cycle.
-     - unit-backend and make tb-enc, passing with the checker on, and make synth-units (back end +292.8 ps of setup slack at the slow corner)
+     - unit-backend and make tb-enc, passing with the checker on, and make synth-units (back end +286.0 ps of setup slack at the slow corner)
    * - C9
      - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
      - high

@@ -366,10 +366,10 @@ with 65% of the core period outside the unit on every boundary port.
 ==========================================  ========  ===========
 result (``make synth-enc_back``)            measured  design rule
 ==========================================  ========  ===========
-worst setup slack, slow corner              292.8 ps  250 ps
+worst setup slack, slow corner              286.0 ps  250 ps
 worst setup slack, fast corner              444.0 ps  0 ps
 worst hold slack, slow and fast corners     33.3 ps   0 ps
-cells, macros not counted                   40,258
+cells, macros not counted                   40,064
 ==========================================  ========  ===========
 
 The worst setup path runs from ``me_push`` into the main queue's write
