@@ -198,7 +198,10 @@ TB_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS))
 TB_OBJ_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov,)
 
 .SECONDEXPANSION:
-$(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*)
+# Files the bench sources include
+TB_INCLUDES := $(wildcard dv/tb/common/*.svh)
+
+$(TB_DIR)/obj_%$(TB_OBJ_SUFFIX)/Vtb: $$(TB_SOURCES_$$*) $$(TB_RTL_DEPS_$$*) $(TB_INCLUDES)
 	@mkdir -p $(@D)
 	@echo "building tb_$* in $(@D)"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb $(TB_SOURCES_$*) $(TB_RTL_ARGS_$*) \
