@@ -238,8 +238,8 @@ the run that now covers it.
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
      - medium
-     - M021 is killed by a new unit-former case (a reset with the clear held low). M040 and M060 are proved equivalent by eqy through views of their readers. M053 stays a survivor after two attempts.
-     - unit-former, passing and killing M021. make formal-eqy-m040 (proved, 411 s) and make formal-eqy-m060 (proved, 32 s). make formal-eqy-m053 fails
+     - M021 is killed by a new unit-former case (a reset with the clear held low). M060 is proved equivalent by eqy through a view of its readers. M040 was proved the same way, and after the back end's pass flags moved onto flops the proof's cache partition no longer closes within its limit, so M040 and M053 stay survivors after two attempts each.
+     - unit-former, passing and killing M021. make formal-eqy-m060 (proved). make formal-eqy-m040 proved M040 at 411 s before the pass flag change and now times out in PDR, and make formal-eqy-m053 fails (known issues)
    * - C4
      - The pad request against a carry above 24 bytes with no beat offered was waived, because no run of the CI list reached it.
      - low
