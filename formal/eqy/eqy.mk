@@ -34,7 +34,7 @@ $(eval $(call eqy_proof,m048-hit,M048,formal/eqy/sbt_jtc_hit.eqy,formal/eqy/sbt_
 $(eval $(call eqy_proof,m048-index,M048,formal/eqy/sbt_jtc_index.eqy,formal/eqy/sbt_jtc_view.sv,rtl/encoder/sbt_jtc.v))
 
 # The cache partition of M040 took about five minutes of PDR once, and
-# since the back end's pass flags moved onto flops PDR has not closed it
+# since the last changes to the back end PDR has not closed it
 # within its limit, so it is not part of make formal.
 $(eval $(call eqy_proof,m040,M040,formal/eqy/sbt_backend_lane.eqy,formal/eqy/sbt_backend_lane_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
 
