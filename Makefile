@@ -49,7 +49,7 @@ FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   synth synth-units pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
-	@echo "make ci             lint, test, elab, coverage, formal and the mutants of MUTANT_UNITS"
+	@echo "make ci             lint, test, elab, coverage, formal and 30 mutant rows (MUTANT_CI_IDS)"
 	@echo "make lint           Verilator -Wall and slang on every shipped build, Verible format check"
 	@echo "make format-check   the Verible format check alone"
 	@echo "make format         Verible formatting of rtl/ and dv/ in place"
@@ -253,11 +253,19 @@ MUTANT_RUN = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MU
 mutants:
 	+$(MUTANT_RUN)
 
+# CI runs the requirements' 30 rows, because the whole table takes about
+# two hours of processor time: the first killed control row and the first
+# killed data row of each unit of MUTANT_UNITS (the jump-target cache has no
+# killed data row), then the earliest other killed rows. make mutants runs
+# every row, and the table's status column holds each row's last result.
+MUTANT_CI_IDS ?= M001 M005 M006 M009 M011 M014 M016 M019 M031 M034 M027 M028 M035 M037 M041 \
+  M043 M047 M021 M025 M038 M054 M064 M069 M070 M072 M080 M081 M002 M003 M007
+
 mutants-ci:
 ifeq ($(strip $(MUTANT_UNITS)),)
 	@echo "mutants-ci: skipped, MUTANT_UNITS lists no unit whose own tests pass yet"
 else
-	+$(MUTANT_RUN) $(addprefix --unit ,$(MUTANT_UNITS))
+	+$(MUTANT_RUN) $(addprefix --id ,$(MUTANT_CI_IDS))
 endif
 
 # COVERAGE
