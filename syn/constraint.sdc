@@ -66,16 +66,50 @@ foreach port [get_ports *] {
   lappend ports(${class}_$direction) $port
 }
 
+# CLOCK REFERENCE
+# Every port delay is taken from the clock as it reaches this design's
+# flops, not from the ideal edge at the port, because the flops on the far
+# side of a port see a clock tree of matching depth. The reference is one
+# flop's clock pin. Before the clock tree is built its arrival is the ideal
+# edge, and once the clock is propagated it is that leaf's own insertion at
+# each corner, early for hold and late for setup. The first flop by name is
+# taken, so the choice is the same in every step, and the macros are left
+# out because their clock pins sit at the end of a tree of their own.
+proc clock_leaf {clock} {
+  set names {}
+  foreach pin [all_registers -clock [get_clocks $clock] -clock_pins -edge_triggered] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match fake* [get_property $cell ref_name]]} {
+      continue
+    }
+    lappend names [get_full_name $pin]
+  }
+  if {![llength $names]} {
+    error "no flop of $clock to take the port delays from"
+  }
+  return [get_pins [lindex [lsort -dictionary $names] 0]]
+}
+
+set leaf(clk_core) [clock_leaf clk_core]
+if {$has_fabric} {
+  set leaf(clk_fabric) [clock_leaf clk_fabric]
+}
+
+proc port_delay {kind clock args} {
+  global leaf
+  set_${kind}_delay -clock $clock -reference_pin $leaf($clock) {*}$args
+}
+
 # PORT DELAYS
 # Ports to the SoC get 30% of their clock's period outside the unit.
 proc constrain_ports {clock period inputs outputs} {
   if {[llength $inputs]} {
-    set_input_delay -clock $clock -max [expr {0.30 * $period}] $inputs
-    set_input_delay -clock $clock -min [expr {0.05 * $period}] $inputs
+    port_delay input $clock -max [expr {0.30 * $period}] $inputs
+    port_delay input $clock -min [expr {0.05 * $period}] $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -clock $clock -max [expr {0.30 * $period}] $outputs
-    set_output_delay -clock $clock -min 0 $outputs
+    port_delay output $clock -max [expr {0.30 * $period}] $outputs
+    port_delay output $clock -min 0 $outputs
   }
 }
 
@@ -88,15 +122,16 @@ if {$has_fabric} {
 # Every boundary port leaves a flop or reaches one through a short cone, so
 # each side gets 35% of the core period. The driver's output delay and the
 # receiver's input delay are both 65%, which together cover the period and
-# leave 30% for top-level wire and the two blocks' own clock insertion.
+# leave 30% for top-level wire and the difference between the two units'
+# clock insertion.
 set boundary_share 0.65
 if {[llength $ports(boundary_in)]} {
-  set_input_delay -clock clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_in)
-  set_input_delay -clock clk_core -min [expr {0.05 * $core_period}] $ports(boundary_in)
+  port_delay input clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_in)
+  port_delay input clk_core -min [expr {0.05 * $core_period}] $ports(boundary_in)
 }
 if {[llength $ports(boundary_out)]} {
-  set_output_delay -clock clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_out)
-  set_output_delay -clock clk_core -min 0 $ports(boundary_out)
+  port_delay output clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_out)
+  port_delay output clk_core -min 0 $ports(boundary_out)
 }
 
 # CROSSINGS
@@ -153,12 +188,12 @@ if {[llength $ports(config_out)]} {
 # the rest is left for top-level wire.
 set gray_port_bound [expr {0.40 * $gray_bound}]
 if {[llength $ports(gray_in)]} {
-  set_input_delay -clock clk_core 0 $ports(gray_in)
+  port_delay input clk_core 0 $ports(gray_in)
   set_max_delay $gray_port_bound -from $ports(gray_in)
   set_false_path -hold -from $ports(gray_in)
 }
 if {[llength $ports(gray_out)]} {
-  set_output_delay -clock clk_core 0 $ports(gray_out)
+  port_delay output clk_core 0 $ports(gray_out)
   set_max_delay $gray_port_bound -ignore_clock_latency -to $ports(gray_out)
   set_false_path -hold -to $ports(gray_out)
 }

@@ -28,7 +28,7 @@ localparam SBT_STATUS_ERR_LSB = 3;
 localparam SBT_STATUS_ERR_WIDTH = 1;
 
 localparam [11:0] SBT_REG_HART_EN = 12'h00c;
-localparam [31:0] SBT_RST_HART_EN = 32'h00000000;
+localparam [31:0] SBT_RST_HART_EN = 32'h000000ff;
 localparam SBT_HART_EN_MASK_LSB = 0;
 localparam SBT_HART_EN_MASK_WIDTH = 8;
 

@@ -12,24 +12,15 @@ export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(SBT_BLOCK_DIR)block_pdn.tcl
 
 # FLOORPLAN
-# At 45% utilization and a placement density of 0.60 the back end failed
-# global routing on M2 and M3 near its edges, where a thousand boundary
-# pins meet the hold buffers of their input flops, so the blocks get a
-# larger die and a lower density.
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.50
-
-# HOLD REPAIR
-# The first attempts stopped in the clock tree step when hold repair
-# reached the flow's buffer limit with over a thousand boundary inputs
-# still short of hold. The hook raises that limit for the two steps that
-# repair timing after the clock tree; see the hook for the reason.
-export PRE_CTS_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SBT_BLOCK_DIR)hold_repair.tcl
+# The blocks keep a low utilization, because a thousand boundary pins meet
+# their first flops along the edges.
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
 
 # PINS
-# With hold repair through, the front end's global routing overflowed
-# beside the edge that held most of its inputs, so the pins get regions.
+# The front end's outputs face the back end's inputs, and the retire
+# buses, the queue pushes and the configuration are spread over the other
+# edges, so that no edge takes most of a block's inputs.
 export PRE_IO_PLACEMENT_TCL = $(SBT_BLOCK_DIR)pin_regions.tcl
 
 # ABSTRACT

@@ -1,9 +1,8 @@
-# Sourced by the flow before it places a block's pins. Every boundary input
-# of an encoder block needs a chain of hold buffers beside its pin. Left to
-# the pin placer, 605 of the front end's inputs landed on its left edge,
-# and global routing overflowed there, so the inputs are spread over three
-# edges and the outputs take the fourth. The configuration, whose paths are
-# false paths and need no hold buffers, shares an edge with the controls.
+# Sourced by the flow before it places a block's pins. Left to the pin
+# placer, 605 of the front end's inputs landed on one edge, so the inputs
+# are spread over three edges and the outputs take the fourth, where the
+# neighbouring block's inputs are. The configuration, whose paths are
+# false paths, shares an edge with the controls.
 
 proc sbt_block_pins { pattern } {
   set names {}
