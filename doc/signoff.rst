@@ -1,0 +1,465 @@
+Sign-off
+========
+
+The block is signed off by make targets that run the stock OpenROAD flow
+on ASAP7, Verilator, Icarus and SymbiYosys from a clone of the tree. No
+flow output is committed, because the requirements put committed
+netlists, layouts and logs out of scope. Every figure below names the
+make target that measured it, and a run that has not been made with the
+present tree is marked "(to be measured)".
+
+Layout
+------
+
+The two-hart build (two harts and a 16 KB buffer) is far past 40,000
+cells, so ``make pnr`` lays it out unit by unit from one config and one
+SDC, as the requirements allow. It runs three units in turn:
+
+* ``make pnr-enc_front``, the encoder front end (``sbt_frontend``,
+  ingress to admission) at 600 MHz;
+* ``make pnr-enc_back``, the encoder back end (``sbt_enc_back``, both
+  queues with their macros and the back end to the packer) at 600 MHz;
+* ``make pnr-fabric``, the fabric side of the two-hart build (FIFOs,
+  funnel, 16 KB buffer, AXI writer, registers and timebase) in both clock
+  domains.
+
+Each unit's run is its own sign-off. After routing, every net must be
+routed with no router DRC violation, and setup and hold slack must be
+non-negative at the slow (WC) and fast (BC) corners. ``make pnr-top2``
+then lays out ``sbt_top`` at two harts with each hart's front end and back
+end as hardened blocks through the stock flow's BLOCKS mechanism and the
+fabric side at the top level. It is the joined check of the boundary
+delays, because the parent's clock tree balances the blocks by their
+clock-tree models. ``make pnr-link`` is a quicker check that the joined
+build links, through the parent's floorplan. ``make pnr-check UNIT=name
+STAGE=stage`` runs the sign-off check of one unit at one stage, also of a
+stopped run.
+
+``make pnr-report`` reads the build folder and prints one row for each
+unit, with its slacks, DRC count, cells, utilization, clock insertion at
+each corner, run time and peak memory. It fails on a missing unit, report
+or section. The README's layout table holds its figures. The port delays,
+the floorplan and the block reuse rules are in Encoder microarchitecture,
+section Layout.
+
+Reference pin check
+~~~~~~~~~~~~~~~~~~~
+
+Every port delay of a layout unit names the clock pin of the unit's first
+flop as its reference pin. We checked the behaviour in OpenSTA on a small
+netlist of three clock buffers driving two flops, outside the make
+targets. With an ideal clock the input's arrival was 0, and once the
+clock was propagated it moved to the leaf's insertion, 66.6 ps late and
+63.9 ps early. ``write_sdc`` keeps the reference pin, so every step of the
+flow reads it.
+
+Runs with the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the present SDC, every port delay was taken from the ideal clock
+edge at the port. The table gives the last run of each unit under those
+constraints, as ``make pnr-report`` printed it then. Slacks are in ps as
+worst and total negative slack, and the gray bus slacks are the worst over
+both corners. The back end's row was stale, because its RTL and the block
+settings had changed since the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - measurement
+     - enc_front
+     - enc_back
+     - fabric
+   * - make target
+     - ``make pnr-enc_front``
+     - ``make pnr-enc_back``
+     - ``make pnr-fabric``
+   * - stage reached
+     - cts
+     - place
+     - final
+   * - setup WC
+     - -27.6/-27.6
+     - 121.2/0.0
+     - 53.0/0.0
+   * - setup BC
+     - 217.6/0.0
+     - 343.1/0.0
+     - 319.8/0.0
+   * - hold WC
+     - 43.4/0.0
+     - 84.1/0.0
+     - 43.5/0.0
+   * - hold BC
+     - -0.1/-0.2
+     - 35.5/0.0
+     - 3.2/0.0
+   * - gray bus maximum delay
+     - ovf_port 234.3
+     - none
+     - ovf 549.0, ovf_port 549.0, rd_ptr 808.2, trig 840.2, wr_ptr 823.4
+   * - cells
+     - 56,332
+     - 41,908
+     - 49,966
+   * - macros
+     - 0
+     - 16
+     - 6
+   * - area
+     - 8,311.7 um2
+     - 9,165.1 um2
+     - 12,595.0 um2
+   * - utilization
+     - 36.2%
+     - 30.2%
+     - 31.5%
+   * - router DRC
+     - not routed
+     - not routed
+     - 0
+   * - run time
+     - 0:37:41
+     - 0:12:30
+     - 0:35:12
+   * - peak memory
+     - 1,425 MB
+     - 1,010 MB
+     - 18,854 MB
+
+The fabric side was signed off with those constraints. Every net was
+routed, the router reported no DRC violation, and setup and hold were
+non-negative at both corners in both clock domains. The run took 35
+minutes and 18.9 GB of memory at 31.5% utilization. At the slow corner
+the gray buses kept 823.4 ps (FIFO write pointer), 808.2 ps (read
+pointer), 633.7 ps (overflow count) and 840.2 ps (trigger rings) of slack
+against their bounds. The clk_core figures were setup +53.0 ps (WC) and
++319.8 ps (BC) and hold +43.5 ps (WC) and +21.3 ps (BC). The clk_fabric
+figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
+(WC) and +3.2 ps (BC). The present SDC changes the reference of the
+fabric's port delays too, so this sign-off must be repeated (to be
+measured).
+
+Both encoder units failed.
+
+* ``make pnr-enc_front`` was run three times. The first stopped in the
+  clock tree step when hold repair reached the flow's buffer limit (8,815
+  buffers, worst hold slack -148 ps, 1,384 hold endpoints on the retire
+  inputs). With the limit raised, the second inserted 12,723 hold buffers
+  and passed the clock tree step (setup +14.1 ps at WC and +229.9 ps at
+  BC, hold +43.4 ps at WC and +0.8 ps at BC), and global routing then
+  overflowed by 3,751 where the buffer chains meet the input pins. The
+  third spread the pins over the block's edges, inserted 12,162 buffers
+  and overflowed by 2,707, and after its clock tree the ``trigger`` and
+  ``fe_idle`` outputs were 27.6 ps short of setup at WC. The table's row
+  is the third run after its clock tree.
+* ``make pnr-enc_back`` was run twice. At 45% utilization global routing
+  failed on congestion (overflow 22,316 on M2 and M3) near the block edge,
+  where about a thousand boundary pins meet the hold buffers of their
+  input flops. At 30% utilization and a placement density of 0.50 the
+  clock tree step failed when hold repair reached the flow's buffer limit
+  (8,527 buffers, worst hold slack -186 ps, 1,663 hold endpoints at the
+  boundary inputs). The table's row is that run at placement.
+* ``make pnr-top2`` was not run, because neither encoder block had been
+  routed.
+
+The cause was the same in both units. Each block's own clock tree reaches
+its flops 370 to 415 ps after the ideal edge, so each boundary input
+needed about 300 ps of hold buffers, and each output flop lost the
+insertion from the 35% of the period that the block keeps. The present
+SDC takes the port delays from the clock at the unit's own flops instead,
+and the hook that let hold repair insert buffers up to 80% of the
+instance count has been removed.
+
+Synthesis before placement
+--------------------------
+
+Slacks are at the slow corner (WC) and the fast corner (BC), with
+clk_core at 1.667 ns and clk_fabric at 2.5 ns. Every path before
+placement must keep 15% of its period (250 ps in clk_core, 375 ps in
+clk_fabric) as a margin for layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 13 13 13 13
+
+   * - run
+     - cells
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+   * - ``make synth``, clk_core
+     - 698,186
+     - +256.1 ps
+     - +385.9 ps
+     - +64.5 ps
+     - +13.5 ps
+   * - ``make synth``, clk_fabric
+     -
+     - +1,023.7 ps
+     - +1,395.1 ps
+     - +66.9 ps
+     - +22.0 ps
+   * - ``make synth-encoder``, flattened
+     - 77,166
+     - +256.1 ps
+     - +477.6 ps
+     - +64.5 ps
+     - +13.5 ps
+   * - ``make synth-units``, front end
+     - 39,474
+     - +312.4 ps
+     - +454.0 ps
+     - +64.5 ps
+     - +32.6 ps
+   * - ``make synth-units``, back end
+     - 40,064 and 16 macros
+     - +286.0 ps
+     - +444.0 ps
+     - +33.3 ps
+     - +33.3 ps
+   * - ``make synth-fabric``, clk_core
+     -
+     - +272.0 ps
+     -
+     -
+     -
+   * - ``make synth-fabric``, clk_fabric
+     -
+     - +370.0 ps
+     -
+     -
+     -
+
+``make synth`` maps the encoder once (77,166 instances in each of the
+eight) and has 80,858 instances in the rest. Outside the encoders the
+worst clk_core setup slack is +295.3 ps. Every gray bus is within its
+1,000 ps bound, the closest being the timestamp at 370.0 ps (WC). The run
+takes about 4 minutes and 3.6 GB of memory. The worst path of the
+flattened encoder is the former's beat step, from its packet index to its
+count of bytes not yet sent.
+
+In ``make synth-fabric`` the worst path from the FIFO's write valid keeps
++316.2 ps, and the worst clk_fabric path is the overflow count gray bus
+from its port to its synchronizer flop. The SDC bounds a gray port at
+400 ps, the unit's share of the 1,000 ps gray bound. Its worst hold slack
+is +67.2 ps (WC) and +24.8 ps (BC).
+
+The encoder's units below are ASAP7 cells from ``make synth-encoder``,
+which maps the encoder once with every unit kept as a module of its own
+and counts each unit's own logic. No optimization crosses a kept
+boundary, so this netlist is larger than the flattened one. The budgets
+are the project's per-unit cell budgets. The previous column is the
+figure before the back end's wide enables were moved onto flops and the
+former's byte count was rebuilt for timing.
+
+==================================  ===========  ===========  ========
+unit                                ASAP7 cells  previous     budget
+==================================  ===========  ===========  ========
+front-end unit wrapper              997          994          30,000
+ingress                             2,794        2,817        30,000
+filter and comparators              9,251        9,071        30,000
+sync control (sbt_sync)             7,576        7,592        30,000
+sync counters (sbt_sync_count)      3,961        3,937        30,000
+return stack                        15,343       15,315       15,000
+bitmap merger                       1,060        1,061        30,000
+main and barrier queues             7,921        8,221        15,000
+back-end control                    5,622        5,656        30,000
+address compressor                  5,919        5,930        30,000
+jump-target cache                   9,410        9,608        30,000
+packet former                       8,487        8,660        25,000
+byte packer                         3,188        3,204        30,000
+whole encoder, units kept           81,536       82,073       120,000
+==================================  ===========  ===========  ========
+
+The queues' figure leaves out their 16 ``fakeregfile_64x64`` macros (4
+for the main queue, 12 for the barrier queue). ``make synth-encoder``
+exits non-zero because the return stack is over its budget.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the encoder netlist on two replays. The first is sv48
+with the FIFO always read. The second is the sv39_upper program at VA 39,
+BMAP 1, no cache or return stack, in stall mode, where the FIFO reader
+holds until stall rises and the core model honours stall. It also runs the
+two-hart fabric netlist under RTL encoders twice, through the on-chip
+buffer and through the AXI writer with W ready gaps, random response
+latency and one SLVERR, checking STATUS.ERR, ERR_ADDR, SINK_WPTR and
+SINK_IPTR.
+
+No netlist is committed, so a gate-level run takes a routed netlist from
+a layout run in the same build folder. The fabric netlist is the routed
+one of ``make pnr-fabric`` when the build folder has it, and the
+synthesized one of ``make synth-fabric`` otherwise, and the run prints
+which. The encoder runs as the flattened netlist, or with
+``GLS_ENCODER_MODE=units`` as the RTL wrapper around its two unit
+netlists, each routed where the build folder has that unit's layout and
+synthesized otherwise. Units is the default once both units have been
+laid out in the build folder.
+
+The runs use Icarus from X with the platform's own cell models, because
+Icarus drives the delayed nets of their timing checks as copies of the
+pins. Physical-only cells without a model get empty modules written at
+build time. The bench initializes nothing inside the design. It fails if
+a flop with a reset pin is X in the reset or after it, or a control output
+is X after reset, and it compares each hart's stream with the model byte
+for byte. The runs are at zero delay with no SDF.
+
+These are the figures of the last ``make gls``:
+
+* The flattened encoder netlist of ``make synth-encoder`` ran sv48 (3,000
+  groups, 256 s of simulation) and sv39_upper in stall mode at BMAP 1 with
+  no cache or return stack (1,218 groups, 137 s). Both streams equal the
+  model and its 1,099 reset flops are known.
+* The routed fabric netlist of ``make pnr-fabric``, taken from the build
+  folder of that run, ran through the on-chip buffer (3,000 groups a hart,
+  378 s) and through the AXI writer with W ready gaps, random response
+  latency and one SLVERR (2,000 groups a hart, 158 s). Both streams equal
+  the model and 2,638 reset flops are known.
+* Each run also finds a byte changed on purpose.
+
+The times are from a machine loaded with a layout run. The fabric netlist
+is the one laid out with the earlier constraints.
+
+Coverage, proofs and mutants
+----------------------------
+
+``make coverage`` measures lines and branches of ``rtl/`` over the CI
+list, with the cover points of the checkers. It reached lines 590 of 591
+(99.8%) and branches 541 of 546 (99.1%). Every one of the 45 cover points
+is reached, the 14 range points of the configuration sweep among them.
+The packer's pad request against a carry above 24 bytes is reached by the
+packer bench, whose data is merged, so only the macro simulation models
+are waived. Verilator counts statements and branch arms of procedural
+blocks, so continuous assignments have no points of their own.
+
+``make formal`` proves the following:
+
+* the FIFO crossing, unbounded by PDR at clock ratios 0.5 to 2 with both
+  resets free, bounded to 36 steps over 0.4 to 2.5, and its cover of a
+  reset of either domain between two deliveries;
+* the timestamp crossing (monotonic, never ahead of the source, at most 5
+  core cycles behind), the trigger crossing (each pulse delivered once
+  within 5 fabric cycles, across resets of either side) and the overflow
+  count (bounded, 30 steps), each over its ratio range by a tick-ratio
+  monitor;
+* funnel order, layout, progress, flush, discard and session start by
+  k-induction (depth 3);
+* the AXI writer rules by k-induction (depth 6) with its cover;
+* mutants M048 (two partitions), M060 and M079, equivalent by eqy.
+
+``make mutants`` runs every row of the mutant table
+(``dv/mutants/mutants.csv``). It has 91 rows (52 control, 39 data). 75 are
+killed, 3 are equivalent by eqy (M048, M060, M079), 2 are waived (M004,
+M017) and 11 survived (M040, M053, M066, M074, M075, M082, M083, M085,
+M094, M100, M102), each with its reason in the table's note column. The
+eqy proof of M053 fails (``make formal-eqy-m053``, not part of ``make
+formal``). The table's status column holds each row's last result. CI runs
+30 rows (``MUTANT_CI_IDS``): the first killed control row and the first
+killed data row of each unit with a bench of its own or tb-enc, then the
+earliest other killed rows. The whole table takes about two hours of
+processor time.
+
+Measured programs
+-----------------
+
+``make stats`` encodes the eight replay programs with the model at
+SYNC_PER 4096, VA 48, BMAP 32, JTC 16 and RAS 32. The geometric mean is
+0.382 bits per retired instruction.
+
+================  ============  =====  ==========
+program           instructions  bytes  bits/instr
+================  ============  =====  ==========
+interp_switch     54,052        3,104  0.459
+interp_table      71,101        3,520  0.396
+sort_quick        56,697        1,760  0.248
+sort_merge        65,772        1,936  0.235
+recur_fib         47,231        784    0.133
+recur_tree        54,754        1,712  0.250
+sys_write         53,928        6,464  0.959
+sys_counter       38,119        6,400  1.343
+================  ============  =====  ==========
+
+Command lines
+-------------
+
+The replay programs are built with ``gcc-riscv64-unknown-elf`` and run on
+Spike, taken from the PyPI package ``spike``. That package ships a
+complete Spike executable beside its Python bindings, so the commit logs
+are Spike's own ``--log-commits`` output and no QEMU conversion is needed.
+``make progs commits`` builds the programs into ``build/prog/`` and
+installs Spike into ``build/tools/`` on first use. Spike calls ``dtc``
+(Debian package ``device-tree-compiler``) at every start.
+
+The commands of the requirements are run from the repository root in this
+form::
+
+   make progs commits
+   python3 dv/scripts/commits.py --spike build/tools/spike/riscv/data/bin/spike -o interp.commits build/prog/interp_switch.elf
+   python3 model/sbt_model.py encode --commits interp.commits --cfg dv/tests/cases/cfg/sv48.json > interp.pkt
+   make test TEST=bmap_straddle SEED=11
+   make test TEST=debugger_bringup SEED=45
+   python3 model/sbt_model.py decode --elf build/prog/interp_switch.elf --trace build/tb/debugger_bringup_45/sink.bin --check interp.commits
+
+The second line replaces ``spike --isa=rv64gcv --log-commits
+prog/interp.elf 2> interp.commits``. ``dv/scripts/commits.py`` runs
+exactly that Spike command (with ``-p1``) and keeps the log from the ELF
+entry point to the store to ``tohost``. Spike's own log begins with five
+boot ROM instructions that are not in the ELF and ends in the halt loop,
+so the decoder cannot check against it. The programs are rv64gc code, and
+their logs are the same under ``--isa=rv64gcv`` and ``--isa=rv64gc``.
+
+``encode`` prints the instruction count, the stream bytes and the bits per
+instruction (54,052, 3,104 and 0.459 here). A test leaves its files in
+``build/tb/<test>_<seed>/``, the sink image as ``sink.bin``. The first run
+builds ``tb_top`` (2.5 to 7 minutes with ``JOBS=2`` on a shared 8-core
+machine, depending on its load). ``bmap_straddle`` drives synthetic groups
+rather than a program, so its sink is compared with the model byte for
+byte but cannot be decoded against an ELF. The decode is therefore run on
+the sink of ``debugger_bringup``, whose hart 0 replays the whole of
+``interp_switch`` (54,052 PCs, all checked), and ``--hart`` selects
+another hart.
+
+``debugger_bringup`` brings the block up over the APB BFM into system
+memory with the debugger sequence of the requirements::
+
+   wr SBT_SINK_BASE 0x8_0000_0000; wr SBT_SINK_SIZE 0x0100_0000
+   wr SBT_HART_CFG[0..7] VA=48 BMAP=32 JTC=16 RAS=32
+   wr SBT_SYNC_PER 4096; wr SBT_CTRL EN|SINK_AXI|WRAP
+   ... wr SBT_CTRL FLUSH; poll SBT_STATUS.IDLE; rd SBT_SINK_WPTR
+
+HART_EN resets with one bit set for each present hart (interface
+specification, section Registers), so the sequence traces every hart
+without a write of HART_EN. Every hart replays one program whole, and
+each hart's stream is compared with the model byte for byte and decoded.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages the project uses and calls ``make ci``.
+All steps share one job server with a slot for each core, so the proofs,
+the bench compiles and the mutant copies never run more jobs than there
+are cores, and the FIFO proof and the longest top-level runs start first.
+The test step builds the two benches once with coverage counters, so the
+coverage step only merges their data with the packer bench's cover
+points. The unit tests are a step of their own, built without
+optimization, and the mutant step takes their results as its unchanged
+runs. ``build/ci_summary.txt`` lists the wall time and processor time of
+each step.
+
+On 8 cores ``.ci/run`` took 1,403 s (23.4 minutes) on a clean clone with
+an empty HOME, of which ``make ci`` took 1,394 s and 9,001 s of processor
+time, and every step passed.
+
+CI on two cores has not been measured in its present form. ``.ci/run``
+under ``taskset -c 0,1`` on a clean clone with an empty HOME, beside a
+layout run and other builds on the other six cores, had run ``make ci``
+for 91 minutes (5,456 s, 10,105 s of processor time) when it was stopped
+in its mutant step, which then ran all 71 rows of fourteen units (24 were
+done). Its test step took 2,525 s and its formal step 3,700 s, and the
+formal step failed on the M040 proof, which has since left ``make
+formal``. CI now runs 30 mutant rows, and the 8-core run needed 9,001 s
+of processor time, about 75 minutes on two busy cores.
