@@ -540,70 +540,121 @@ the recovery and removal paths are left to the layout.
 Layout
 ------
 
-The two encoder units are laid out as hardened blocks, and the two-hart
-build places two of each under ``sbt_top`` beside the fabric side. One
-unit's layout takes hours and the build folder is not part of the
-repository, so we lay the build out in steps and keep what each step hands
-on in ``syn/layout/``.
+The two-hart build is laid out unit by unit from one config and one SDC.
+``make pnr`` runs the three units in turn:
 
 * ``make pnr-enc_front`` and ``make pnr-enc_back`` lay out one encoder unit
   from the block config that the parent's block rule reads, with the rule's
   own goal (``generate_abstract``). That single run is the unit's sign-off
-  and also the block that the parent uses.
-* ``make pnr-fabric`` lays out the fabric side alone from the main config.
-* ``make pnr`` takes or lays out each block, then lays out the parent and
-  runs the sign-off check of each unit that it laid out.
+  and also the block that the parent uses. A block config only overrides
+  the unit name and includes the shared block settings below.
+* ``make pnr-fabric`` lays out the fabric side at two harts and 16 KB from
+  the main config.
+
+``make pnr-top2`` lays out ``sbt_top`` at two harts with two of each
+encoder unit as hardened blocks and the fabric side at the top level. It
+is the joined check of the unit boundaries, because the parent's clock
+tree balances the blocks by their clock-tree models.
+
+Port delays
+~~~~~~~~~~~
+
+Every port delay of a layout unit is taken from the clock as it reaches
+that unit's own flops, not from the ideal edge at the port. This holds for
+the boundary ports, the retire, stall and timebase ports, the resets and
+the fabric's ports alike. The flops on the far side of a port see a clock
+tree of matching depth, so a unit's own insertion is common to both ends
+of a boundary path and is charged to neither side.
+
+``set_input_delay`` and ``set_output_delay`` therefore name a reference
+pin (``-reference_pin``), the clock pin of the unit's first flop by name,
+so that every step picks the same pin. The macros are left out, because
+their clock pins sit at the end of a tree of their own. Before the clock
+tree is built the reference arrival is the ideal edge. Once the clock is
+propagated it is that leaf's insertion at each corner, early for hold and
+late for setup. ``write_sdc`` keeps the reference pin, so every later step
+of the flow reads the same constraint.
+
+=====================  ====================  ====================
+port class             maximum delay         minimum delay
+=====================  ====================  ====================
+boundary input         65% of the period     5% of the period
+boundary output        65% of the period     0
+any other input        30% of the period     5% of the period
+any other output       30% of the period     0
+=====================  ====================  ====================
+
+Gray ports take a maximum delay of 400 ps instead, and configuration
+ports are false paths.
+
+The driver's and the receiver's 65% cover the period and leave 30% for
+top-level wire and the difference between the two units' insertion. The
+insertion differs by corner and by unit (the fabric's clk_core tree is
+shallower than an encoder unit's), so one fixed latency figure would not
+do. The maximum delays of the gray buses still ignore clock latency. The
+unit's report prints its insertion at each corner, so the difference
+between units can be read against the 30%.
+
+The two paths below are a boundary input and a boundary output of the
+front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
+credit select, and ``me_push`` leaves a stage 8 flop. Before the clock
+tree the reference arrival is 0. An input's maximum arrival is then
+0.65 x 1,667 ps = 1,083.6 ps, which leaves 583.4 ps to the capturing flop,
+and its hold arrival is 0.05 x 1,667 ps = 83.4 ps. An output must be
+valid 1,083.6 ps before the next edge, at 583.4 ps, and is held from the
+edge at 0. After the clock tree every figure adds the reference leaf's
+insertion at that corner, late for setup and early for hold.
+
+================================  ===========  =========================  =========================
+check                             before CTS   after CTS, WC              after CTS, BC
+================================  ===========  =========================  =========================
+reference insertion, late         0            (to be measured)           (to be measured)
+reference insertion, early        0            (to be measured)           (to be measured)
+``evq_take`` setup arrival        1,083.6 ps   1,083.6 ps + late          1,083.6 ps + late
+``evq_take`` hold arrival         83.4 ps      83.4 ps + early            83.4 ps + early
+``me_push`` setup required        583.4 ps     583.4 ps + late            583.4 ps + late
+``me_push`` hold required         0 ps         early                      early
+================================  ===========  =========================  =========================
+
+The insertion figures come from ``make pnr-enc_front``. The capturing flop
+of ``evq_take`` and the launching flop of ``me_push`` hang on the same
+tree as the reference leaf, so after the tree each path keeps its 583.4 ps
+less the difference between its own leaf and the reference leaf. An
+input's hold margin likewise stays near the 83.4 ps it had before the
+tree, so no input is expected to need a chain of hold buffers, and the
+hold buffer count of ``make pnr-enc_front`` and ``make pnr-enc_back``
+shows whether that holds (to be measured). Timed from the ideal
+edge, the input's hold arrival stayed at 83.4 ps while its flop's clock
+arrived 370 to 415 ps late, which asked for about 300 ps of hold buffers
+on every boundary input (Design review, R23 to R25).
+
+Floorplan
+~~~~~~~~~
 
 The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
 
-* 30% utilization and a placement density of 0.50, because at 45% the
-  back end's global routing overflowed beside its boundary pins;
+* 35% utilization and a placement density of 0.55 (30% and 0.50 before
+  the port delays were moved to the reference pin), because about a
+  thousand boundary pins meet their first flops along the block edges;
 * routing up to M5, with M6 and M7 left to the parent's power stripes and
   wires over the block;
-* hold repair after the clock tree and after global routing may insert
-  buffers up to 80% of the instance count (``hold_repair.tcl``), because
-  every boundary input needs a chain of hold buffers (see the review
-  table, C10), which the flow's default limit of 20% does not allow;
-* pin regions (``pin_regions.tcl``): the retire or front-end inputs on
-  the left and bottom edges, the configuration and controls on the top
-  edge and the outputs on the right edge.
+* the flow's own hold repair with its default buffer limit;
+* pin regions (``syn/blocks/pin_regions.tcl``), with the retire or queue
+  inputs on the left and bottom edges, the configuration and controls on
+  the top edge and the outputs on the right edge. The front end's outputs
+  therefore face the back end's inputs.
 
-Saved results
-~~~~~~~~~~~~~
+Block reuse
+~~~~~~~~~~~
 
-``make pnr-save UNIT=name`` copies a run's results out of the build folder
-into ``syn/layout/name/``. The set contains what the report and the parent
-read. Netlists and GDS stay in the build folder, because the project
-commits no netlist or layout:
-
-======================  ================================================
-file                    contents
-======================  ================================================
-``run.txt``             make target, stage, date, input hash and commit
-``inputs.txt``          every file that the hash covers, with its SHA-256
-``metrics/``            the flow's metrics of every step, the finish
-                        step's ``6_report.json`` among them
-``signoff.txt``         the sign-off text of ``syn/check.tcl``
-``reports/``            the flow's stage reports and, after global
-                        routing, its congestion map
-``steps.txt``           wall time and peak memory of every step
-``5_route_drc.rpt``     the detailed router's DRC report
-``DESIGN.lef``          the block's abstract (hardened blocks only)
-``DESIGN_WC.lib``,      the block's timing models at the slow, fast and
-``_BC.lib``,            typical corners (hardened blocks only), gzipped
-``_typ.lib``            when larger than 1 MB
-======================  ================================================
-
-A run that stopped before the end can be saved at the last stage it
-finished (``STAGE=place``, ``cts`` or ``grt``), after its
-check has been run at that stage with ``make pnr-check UNIT=name
-STAGE=stage``. Such a check uses parasitics estimated from the placement,
-and the set has no DRC report or abstract.
-
-Input hash
-~~~~~~~~~~
-
-``scripts/pnr_hash.py`` hashes exactly what a unit's layout reads:
+No flow output is committed, so every unit is laid out from the tree in
+the build folder. The stock flow's block rule has no prerequisites, and
+its synthesis does not depend on include files or hook scripts, so after
+such a change it would link the old blocks. A layout run therefore leaves
+a stamp in the build folder with the hash of its sources, and ``make
+pnr-top2`` reuses a block's abstract only from the same build folder and
+only while that stamp matches the tree. Otherwise it lays the block out
+again. The hash covers exactly what a unit's layout reads:
 
 * the RTL file of every module in the unit's hierarchy, which slang
   elaborates as the flow's synthesis does, with the blocks and RAM macros
@@ -613,44 +664,16 @@ Input hash
   reads;
 * for the parent, the hash of each of its blocks.
 
-Each layout target records the hash of the tree when its run starts, and
-marks it finished when the flow is through. ``make pnr-save`` refuses a
-run whose recorded hash no longer matches the tree. A run started outside
-these targets records nothing, so it is hashed when it is saved, and
-``run.txt`` says so. Note that the hash does not cover the flow, the tools
-or the platform files.
-
-Block reuse
-~~~~~~~~~~~
-
-For each block, ``make pnr`` prints which of these it does:
-
-* it uses the block as it is when the build folder holds a finished layout
-  or a restored abstract of the tree's hash;
-* it copies the saved abstract into the build folder, where the parent's
-  block rule looks for it, when the saved set is final and its hash matches
-  the tree, so the rule does not run;
-* otherwise it lays the block out again and runs its check.
-
-A restored block has no GDS in the build folder. The parent's config then
-leaves the block's GDS out of the merge and lets its cell stay empty
-(``GDS_ALLOW_EMPTY``), and the parent's saved set names the empty cells.
-Any older GDS of that block is removed when the abstract is restored,
-because it would not match the LEF. The block's slacks and DRC count come
-from its own saved set.
+Note that the hash does not cover the flow, the tools or the platform
+files.
 
 Report
 ~~~~~~
 
-``make pnr-report`` prints one table with a row for each unit: the front
-end and the back end under their block nicknames, the fabric side alone
-and the two-hart parent. A row comes from the saved set, or from the build
-folder where that unit's final sign-off text is newer than the set. It
-gives the worst and total negative setup and hold slack at each corner,
-the worst slack of each gray bus's maximum delay check, cells, macros,
-area, utilization, the DRC count, run time and peak memory, the stage
-reached and the hash. A row whose hash differs from the tree is marked
-stale. The report prints every row it can read and fails on a missing
-unit, file or section, or on a line it cannot parse. A stale row, a stage
-short of final, negative slack or a DRC violation is listed under the
-table as sign-off not met.
+``make pnr-report`` reads the build folder and prints one row for each
+unit: the front end and the back end under their block nicknames, the
+fabric side and the two-hart parent. A row gives the worst and total
+negative setup and hold slack at each corner, the worst slack of each gray
+bus's maximum delay check, the clock insertion (minimum and maximum at
+each corner), cells, macros, area, utilization, the DRC count, run time
+and peak memory. The report fails on a missing unit, report or section.
