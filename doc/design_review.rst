@@ -212,10 +212,10 @@ stock flow, in the same way.
 Closure review
 --------------
 
-Before the release, the landed RTL, benches, proofs and mutant table were
-read against the requirements once more. Each row below is a case that
-the design or its verification did not yet handle, with the change and
-the run that now covers it.
+Once the block was built, the landed RTL, benches, proofs and mutant
+table were read against the requirements once more. Each row below is a
+case that the design or its verification did not yet handle, with the
+change and the run that now covers it.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +239,7 @@ the run that now covers it.
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
      - medium
-     - M021 is killed by a new unit-former case (a reset with the clear held low). M060 is proved equivalent by eqy through a view of its readers. M040 was proved the same way, and after this release's last changes to the back end the proof's cache partition no longer closes within its limit, so M040 and M053 stay survivors after two attempts each.
+     - M021 is killed by a new unit-former case (a reset with the clear held low). M060 is proved equivalent by eqy through a view of its readers. M040 was proved the same way, and after the later changes to the back end the proof's cache partition no longer closes within its limit, so M040 and M053 stay survivors after two attempts each.
      - unit-former, passing and killing M021. make formal-eqy-m060 (proved). make formal-eqy-m040 proved M040 in 411 s before those changes and now times out in PDR, and make formal-eqy-m053 fails (known issues)
    * - C4
      - The pad request against a carry above 24 bytes with no beat offered was waived, because no run of the CI list reached it.
