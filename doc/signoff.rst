@@ -5,8 +5,9 @@ The block is signed off by make targets that run the stock OpenROAD flow
 on ASAP7, Verilator, Icarus and SymbiYosys from a clone of the tree. No
 flow output is committed, because the requirements put committed
 netlists, layouts and logs out of scope. Every figure below names the
-make target that measured it, and a run that has not been made with the
-present tree is marked "(to be measured)".
+make target that measured it, or says that it was measured outside them,
+and a run that has not been made with the present tree is marked "(to be
+measured)".
 
 Layout
 ------
@@ -46,8 +47,8 @@ Reference pin check
 ~~~~~~~~~~~~~~~~~~~
 
 Every port delay of a layout unit names the clock pin of the unit's first
-flop as its reference pin. We checked the behaviour in OpenSTA on a small
-netlist of three clock buffers driving two flops, outside the make
+flop as its reference pin. The behaviour was checked in OpenSTA on a
+small netlist of three clock buffers driving two flops, outside the make
 targets. With an ideal clock the input's arrival was 0, and once the
 clock was propagated it moved to the leaf's insertion, 66.6 ps late and
 63.9 ps early. ``write_sdc`` keeps the reference pin, so every step of the
