@@ -5,8 +5,9 @@ The plan was checked against the requirements by working concrete cases
 through it. Each finding below came with a failing case, and the plan was
 changed before the RTL was written. The last column names the test or
 run that covers the case. Where a run has not yet been made with the
-present tree, the column names its make target and says "(to be
-measured)", and the case is also in the known-issues list of the README.
+present tree, the column names its make target and says
+"(to be measured)", and the case is also in the known-issues list of the
+README.
 
 First review
 ------------

@@ -6,8 +6,8 @@ on ASAP7, Verilator, Icarus and SymbiYosys from a clone of the tree. No
 flow output is committed, because the requirements put committed
 netlists, layouts and logs out of scope. Every figure below names the
 make target that measured it, or says that it was measured outside them,
-and a run that has not been made with the present tree is marked "(to be
-measured)".
+and a run that has not been made with the present tree is marked
+"(to be measured)".
 
 Layout
 ------
@@ -139,8 +139,8 @@ against their bounds. The clk_core figures were setup +53.0 ps (WC) and
 +319.8 ps (BC) and hold +43.5 ps (WC) and +21.3 ps (BC). The clk_fabric
 figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 (WC) and +3.2 ps (BC). The present SDC changes the reference of the
-fabric's port delays too, so this sign-off must be repeated (to be
-measured).
+fabric's port delays too, so this sign-off must be repeated
+(to be measured).
 
 Both encoder units failed.
 
