@@ -470,8 +470,8 @@ no longer decodes the record kind on its way into the return stack.
 
 ``make synth-enc_front`` times the front end alone, flattened, with the
 SDC's boundary delays. The table gives its figures before and after these
-changes. The margin target is the 15% of the period that the architecture
-asks of every path before placement.
+changes. Our rule before placement is that every path keeps 15% of its
+period, so that layout has room for wire and clock skew.
 
 ==========================  ===========  ===========  ===========
 measurement                 before       after        target
