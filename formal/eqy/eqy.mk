@@ -28,6 +28,12 @@ formal-eqy-$(1): $(3) $(4) $(5) $(FORMAL_EQY_COMMON)
 	exit $$$$status
 endef
 
+# M004 is proved through a view that masks each lane's partial map with its
+# valid bit.
+$(eval $(call eqy_proof,m004,M004,formal/eqy/sbt_bmap_m004.eqy,formal/eqy/sbt_bmap_m004_view.sv,rtl/encoder/sbt_bmap.v))
+
+FORMAL_TARGETS += formal-eqy-m004
+
 # M048 is proved through two views of the cache, its hits alone and its
 # indices under their hits.
 $(eval $(call eqy_proof,m048-hit,M048,formal/eqy/sbt_jtc_hit.eqy,formal/eqy/sbt_jtc_view.sv,rtl/encoder/sbt_jtc.v))
