@@ -28,11 +28,42 @@ formal-eqy-$(1): $(3) $(4) $(5) $(FORMAL_EQY_COMMON)
 	exit $$$$status
 endef
 
+# M004 AND M017
 # M004 is proved through a view that masks each lane's partial map with its
 # valid bit.
 $(eval $(call eqy_proof,m004,M004,formal/eqy/sbt_bmap_m004.eqy,formal/eqy/sbt_bmap_m004_view.sv,rtl/encoder/sbt_bmap.v))
 
-FORMAL_TARGETS += formal-eqy-m004
+# M017 drops a reset, so the gate's last-burst index and end flags can
+# differ from gold in the first two cycles after each reset. It is proved by
+# a SymbiYosys miter of both copies from reset rather than by eqy, because
+# the proof needs the writer's input protocol as assumptions.
+# Both copies are read in one run, so the gate's module is renamed, and the
+# recipe checks that the rename took.
+FORMAL_EQY_M017_DIR := $(FORMAL_EQY_DIR)/m017
+FORMAL_EQY_M017_RTL := rtl/fabric/sbt_axi_writer.v rtl/fabric/sbt_axi_count.v
+
+.PHONY: formal-eqy-m017
+
+formal-eqy-m017: formal/eqy/sbt_axi_m017.sby formal/eqy/sbt_axi_m017_miter.sv \
+  $(FORMAL_EQY_M017_RTL) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_EQY_M017_DIR)
+	@mkdir -p $(FORMAL_EQY_M017_DIR)/gold
+	@cp $(FORMAL_EQY_M017_RTL) $(FORMAL_EQY_M017_DIR)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M017 --out $(FORMAL_EQY_M017_DIR)/gate > /dev/null
+	@sed -i 's/^module sbt_axi_writer (/module sbt_axi_writer_gate (/' \
+	  $(FORMAL_EQY_M017_DIR)/gate/sbt_axi_writer.v
+	@grep -q '^module sbt_axi_writer_gate (' $(FORMAL_EQY_M017_DIR)/gate/sbt_axi_writer.v || \
+	  { echo "formal-eqy-m017: the gate module was not renamed" >&2; exit 1; }
+	@cp -r rtl/include $(FORMAL_EQY_M017_DIR)/include
+	@cp formal/eqy/sbt_axi_m017.sby formal/eqy/sbt_axi_m017_miter.sv $(FORMAL_EQY_M017_DIR)/
+	@start=$$(date +%s); \
+	cd $(FORMAL_EQY_M017_DIR) && sby -f sbt_axi_m017.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-eqy-m017: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-eqy-m004 formal-eqy-m017
 
 # M048 is proved through two views of the cache, its hits alone and its
 # indices under their hits.
