@@ -126,14 +126,34 @@ cycles.
 Timebase
 --------
 
-``time_gray`` is a 64-bit gray-coded count that changes by at most one
-code per timebase tick, and a tick is at least two ``clk_core`` cycles
-long. The limit counts rising edges of ``clk_core``, so ``time_gray`` must
-hold its code while ``clk_core`` is stopped. One synchronizer brings it
-into ``clk_core`` and converts it to binary. The timestamp of a SYNC or
-TRAP is the converted count when its group passed the ingress. It lies
-within 8 ``clk_core`` cycles of the gray count at the ``rt_*`` ports when
-the group was presented, and the timestamps of one hart never decrease.
+``time_gray`` is the SoC timebase, a 64-bit gray-coded count that moves by
+at most one code per timebase tick. The timebase is shared by the cluster
+and runs whether ``clk_core`` runs or not. While ``clk_core`` runs, a tick
+is at least two ``clk_core`` cycles long, counted in rising edges of
+``clk_core``, so a code that begins and ends while the clock runs is held
+for at least two of them. While ``clk_core`` is stopped the count runs on,
+and any number of codes can pass between the last edge before the stop and
+the first edge after it.
+
+One synchronizer samples ``time_gray`` on ``clk_core`` with two flops,
+converts each sample to binary over two pipelined stages and registers the
+result near each encoder. Every sample is converted on its own, so a jump
+in the count across a stop gives a correct count.
+
+The timestamp of a SYNC or TRAP is the converted count when its group passed
+the ingress. It is a count that ``time_gray`` held at one of the rising
+edges of ``clk_core`` from the 8th edge before the one at which the group
+was presented up to the edge at which the group was decided (see Ingress
+decision signals), and the timestamps of one hart never decrease. The
+window is counted in edges, so across a stop it can hold edges from both
+sides:
+
+* A group decided before the stop keeps the count it took then, however
+  long the stop lasts and whenever its packet is written.
+* The first groups after the restart, whose window still reaches back
+  before the stop, can carry a count from before the stop.
+* Once the window lies wholly after the restart, every timestamp is again a
+  count of the live timebase.
 
 Registers
 ---------
