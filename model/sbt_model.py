@@ -193,6 +193,9 @@ def command_compare(args):
                                   records.read_decisions(args.decisions), cfg)
     with open(args.trace, "rb") as handle:
         image = handle.read()
+    windows, across = [], None
+    if args.edges:
+        windows, across = compare.edge_windows(model.epochs, records.read_edges(args.edges))
     result = compare.compare_sink(model, image, args.hart, args.wptr, args.full, args.iptr)
     pulses = []
     if args.triggers:
@@ -200,12 +203,15 @@ def command_compare(args):
         pulses = compare.compare_triggers(model.triggers, observed)
     verdict = model.enable_verdict
     decided = verdict.problems + model.drop_problems[:decisions.PROBLEMS_SHOWN]
-    if not result.ok or pulses or decided:
-        for problem in decided + result.problems + pulses:
+    if windows or not result.ok or pulses or decided:
+        for problem in windows + decided + result.problems + pulses:
             print(f"FAIL: hart {args.hart}, {problem}")
         return EXIT_MISMATCH
 
     checked = f"{result.bytes_checked} bytes and {result.stamps_checked} timestamps"
+    if across is not None:
+        checked += (f" (held to the logged timebase edges, {across} of the windows across a "
+                    "stop of clk_core)")
     if args.triggers:
         checked += f" and {len(model.triggers)} trigger pulses"
     if result.undecodable:
@@ -342,8 +348,9 @@ def _parser():
     comparison = commands.add_parser(
         "compare", help="compare a hart's stream in a sink image with the model",
         description="Byte-for-byte compare with the timestamps of SYNC and TRAP masked. "
-                    "Every timestamp must lie within 8 counts of its group's timebase, and "
-                    "timestamps must never decrease.")
+                    "Every timestamp must lie within 8 counts of its group's timebase, or "
+                    "with --edges within the counts of its window, and timestamps must never "
+                    "decrease.")
     comparison.add_argument("--records", required=True, help="records file of the driven groups")
     comparison.add_argument("--decisions", required=True, help="ingress decision log")
     comparison.add_argument("--cfg", required=True, help="hart configuration (JSON)")
@@ -363,6 +370,11 @@ def _parser():
     comparison.add_argument("--triggers", metavar="FILE",
                             help="cycles in which the hart's trigger was seen high, which must "
                                  f"be the model's trigger groups plus {compare.TRIGGER_LATENCY}")
+    comparison.add_argument("--edges", metavar="FILE",
+                            help="count of time_gray at the rising edges of clk_core, which "
+                                 "holds each timestamp to the counts from "
+                                 f"{compare.STAMP_EDGES_BEFORE} edges before its group was "
+                                 f"presented to {compare.DECIDE_EDGES} edges after it")
     comparison.set_defaults(run=command_compare)
 
     stats = commands.add_parser(

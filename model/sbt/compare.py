@@ -1,8 +1,12 @@
+import bisect
+
 from .encoder import FRAME_BYTES, PACKET_NAMES, RESTART, SYNC
 from .sink import hart_stream
 
 TIMESTAMP_BYTES = 8
 TIMESTAMP_WINDOW = 8
+STAMP_EDGES_BEFORE = 8  # clk_core edges before the group was presented
+DECIDE_EDGES = 3  # from presentation to the ingress decision
 RESTART_HEADER = SYNC | RESTART << 4
 BLOCK_BYTES = 256
 TRIGGER_LATENCY = 4  # core cycles from a group at the retire ports to its pulse
@@ -301,13 +305,66 @@ def _first_fit(candidates, places, observed, observed_entries=None):
     return fallback
 
 
+def _window(stamp):
+    if stamp.low is None:
+        return stamp.timebase - TIMESTAMP_WINDOW, stamp.timebase + TIMESTAMP_WINDOW
+    return stamp.low, stamp.high
+
+
+def _describe_window(stamp):
+    low, high = _window(stamp)
+    if stamp.low is None:
+        return f"0x{stamp.timebase:x} +/- {TIMESTAMP_WINDOW}"
+    first = stamp.cycle - STAMP_EDGES_BEFORE
+    return (f"0x{low:x} to 0x{high:x}, the counts at edges {first} to "
+            f"{stamp.cycle + DECIDE_EDGES}")
+
+
 def _stamp_fits(stamp, observed, low):
     """Whether the timestamp at low lies in the window, judged by its low bytes when cut."""
     size = min(TIMESTAMP_BYTES, len(observed) - low)
     value = int.from_bytes(observed[low:low + size], "little")
+    bottom, top = _window(stamp)
     if size == TIMESTAMP_BYTES:
-        return abs(value - stamp.timebase) <= TIMESTAMP_WINDOW
-    return (value - stamp.timebase + TIMESTAMP_WINDOW) % (1 << 8 * size) <= 2 * TIMESTAMP_WINDOW
+        return bottom <= value <= top
+    return (value - bottom) % (1 << 8 * size) <= top - bottom
+
+
+# TIMEBASE EDGES
+def edge_windows(epochs, edges):
+    """Hold every timestamp to the counts that time_gray held at the logged edges.
+
+    The window runs from STAMP_EDGES_BEFORE edges before the group was
+    presented to the edge at which it was decided. Returns the problems and
+    the number of windows that reach across a stop of clk_core, which shows
+    as a jump of more than one count between neighbouring lines.
+    """
+    numbers = [edge for edge, _ in edges]
+    jumps = [later[0] for earlier, later in zip(edges, edges[1:]) if later[1] - earlier[1] > 1]
+    problems = []
+    across = 0
+
+    def count_at(edge):
+        index = bisect.bisect_right(numbers, edge) - 1
+        return None if index < 0 else edges[index][1]
+
+    for epoch in epochs:
+        windowed = []
+        for stamp in epoch.stamps:
+            first = stamp.cycle - STAMP_EDGES_BEFORE
+            last = stamp.cycle + DECIDE_EDGES
+            low = count_at(first)
+            if low is None:
+                if not problems:
+                    problems.append(f"the timebase log begins at edge {numbers[0]}, after edge "
+                                    f"{first} of the group at cycle {stamp.cycle}")
+                windowed.append(stamp)
+                continue
+            if bisect.bisect_right(jumps, last) > bisect.bisect_right(jumps, first):
+                across += 1
+            windowed.append(stamp._replace(low=low, high=count_at(last)))
+        epoch.stamps = windowed
+    return problems, across
 
 
 def _stamps_fit(epoch, offset, observed):
@@ -378,8 +435,8 @@ def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries
         result.stamps_checked += 1
         if not _stamp_fits(stamp, observed, low):
             result.problem(f"stream {number} byte offset {stamp.offset}: timestamp 0x{value:x} "
-                           f"is outside 0x{stamp.timebase:x} +/- {TIMESTAMP_WINDOW} of the "
-                           f"group at cycle {stamp.cycle}")
+                           f"is outside {_describe_window(stamp)} of the group at cycle "
+                           f"{stamp.cycle}")
             return
         if stamp.offset + TIMESTAMP_BYTES > end:
             continue

@@ -1,4 +1,4 @@
-from typing import NamedTuple
+from typing import NamedTuple, Optional
 
 from . import decisions as enable_decisions
 from . import isa
@@ -51,6 +51,8 @@ class Stamp(NamedTuple):
     offset: int  # of the 8 timestamp bytes
     cycle: int
     timebase: int
+    low: Optional[int] = None  # window from the logged edges, else timebase +/- 8
+    high: Optional[int] = None
 
 
 class Stream:

@@ -126,6 +126,32 @@ def write_decisions(decisions, handle):
         handle.write(f"{cycle} {code}\n")
 
 
+def read_edges(path):
+    """Count of time_gray at rising edges of clk_core, as (edge, count) in edge order.
+
+    A line is written at every edge where the count differs from the one
+    before, so an edge without a line holds the count of the line before it.
+    """
+    edges = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if len(fields) != 2:
+                    raise ValueError("expected <edge> <count>")
+                edge, count = int(fields[0]), int(fields[1], 16)
+            except ValueError as error:
+                raise FormatError(f"{path}:{number}: {error}") from None
+            if edges and edge <= edges[-1][0]:
+                raise FormatError(f"{path}:{number}: edge {edge} does not follow {edges[-1][0]}")
+            edges.append((edge, count))
+    if not edges:
+        raise FormatError(f"{path}: no edges")
+    return edges
+
+
 def read_triggers(path):
     """Cycles of the groups that pulsed the trigger, one a line in decimal."""
     cycles = []

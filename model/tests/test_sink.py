@@ -524,3 +524,52 @@ def test_wrapped_data_the_model_cannot_hold(early_end, wrapped_calls):
     result = compare.compare_stream(model.epochs, extra + data,
                                     [offset + len(extra) for offset in entries], wrapped=True)
     assert not result.ok and "ahead of the first entry point" in result.problems[0]
+
+
+# TIMEBASE EDGES
+STOP_EDGE = 60  # clk_core restarts at this edge, 5000 counts on
+STOP_COUNTS = 5000
+
+
+def edge_count(edge):
+    return 1000 + edge + (STOP_COUNTS if edge >= STOP_EDGE else 0)
+
+
+def stopped_model(synthetic):
+    """A trap-heavy hart whose groups straddle a stop of clk_core, one group an edge."""
+    program = synthetic["syscall"]
+    grouped = canonical_groups(program.records)
+    groups = [Group(cycle, edge_count(cycle), records) for cycle, records in enumerate(grouped)]
+    decisions = [(cycle, "A") for cycle in range(len(grouped))] + [(len(grouped), "S")]
+    model = encoder.encode_driven(groups, decisions, HART_CONFIGS[2])
+    edges = [(edge, edge_count(edge)) for edge in range(-8, len(grouped) + 8)]
+    return model, edges
+
+
+def stamped_image(model, value_of):
+    data = bytearray(model.stream.data)
+    for stamp in model.stream.stamps:
+        data[stamp.offset:stamp.offset + 8] = value_of(stamp.cycle).to_bytes(8, "little")
+    return sink.build_image([(bytes(data), model.stream.entries)])
+
+
+def test_compare_edge_windows_across_a_stop(synthetic):
+    model, edges = stopped_model(synthetic)
+    near = [stamp for stamp in model.stream.stamps if STOP_EDGE <= stamp.cycle < STOP_EDGE + 8]
+    assert near, "no timestamp in the first groups after the stop"
+    stale = stamped_image(model, lambda cycle: edge_count(cycle - 7))
+    assert not compare.compare_sink(model, stale, 0).ok
+
+    problems, across = compare.edge_windows(model.epochs, edges)
+    assert problems == [] and across >= len(near)
+    assert compare.compare_sink(model, stale, 0).ok
+    for shift in (-9, 4):
+        moved = stamped_image(model, lambda cycle: edge_count(cycle + shift))
+        result = compare.compare_sink(model, moved, 0)
+        assert not result.ok and "timestamp" in result.problems[0]
+
+
+def test_compare_edge_log_must_reach_back(synthetic):
+    model, edges = stopped_model(synthetic)
+    problems, _ = compare.edge_windows(model.epochs, edges[28:])
+    assert problems and "begins at edge 20" in problems[0]
