@@ -162,13 +162,12 @@ module tb_top;
   );
 
   // TIMEBASE
-  // The tick follows core_half_ps and stands still while clk_core is stopped,
-  // so every test keeps the timebase limit. The check counts the clk_core
+  // The tick follows core_half_ps, so every test keeps the timebase limit,
+  // and runs on while clk_core is stopped. The check counts the clk_core
   // edges that are actually driven.
   sbt_tb_timebase timebase (
       .run         (clocks_read),
       .core_half_ps(core_half_ps),
-      .core_stopped(core_clock_stopped),
       .time_gray   (time_gray),
       .time_binary (time_binary)
   );
