@@ -90,6 +90,10 @@ trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)
 flush_core_stopped_PROGS := $(MEASURED)
 flush_core_stopped_reset_PROGS := $(MEASURED)
+# Four stops of clk_core in traffic. SYNC_PER 64 adds periodic SYNCs, so
+# harts without traps also stamp some groups near a stop.
+core_clock_stop_PROGS := $(MEASURED)
+core_clock_stop_SET := sync_per=64 max_records=6000
 window_read_write_PROGS := $(MEASURED)
 window_read_write_SET := max_records=16000
 axi_sink_PROGS := $(MEASURED)

@@ -136,6 +136,7 @@ package sbt_tb_pkg;
   localparam int COVER_EXACT = 2;
 
   int check_fd;
+  string compare_options;  // added to every compare, such as the timebase edge log
 
   function automatic void add_check(string name, string command);
     if (check_fd == 0) check_fd = $fopen({out_dir, "checks.txt"}, "w");
@@ -154,14 +155,15 @@ package sbt_tb_pkg;
     string trigger_arg = (triggers == "") ? "" : {" --triggers ", triggers};
     if (compare_bytes)
       add_check($sformatf("compare%0d", hart), $sformatf(
-                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s%s",
+                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s%s%s",
                 records,
                 decisions,
                 cfg_json,
                 trace,
                 hart,
                 wptr_arg,
-                trigger_arg
+                trigger_arg,
+                compare_options
                 ));
     if (elf == "") return;
     add_check($sformatf("window%0d", hart), $sformatf(

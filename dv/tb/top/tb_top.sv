@@ -1694,6 +1694,131 @@ module tb_top;
     add_model_checks(1'b1, 1'b1);
   endtask
 
+  // CORE CLOCK STOPS IN TRAFFIC
+  // clk_core stops for thousands of timebase ticks while every hart traces,
+  // so groups wait in the ingress and one waits on the ports. The stops take
+  // turns. One is placed where a hart is about to retire a trap, so that a
+  // TRAP is stamped within the window of the restart, and the next a few
+  // edges after a trap was presented, so that the trap is decided before the
+  // stop but its window reaches past it. The compare holds every timestamp
+  // to the counts of the logged clk_core edges.
+  localparam int CLOCK_STOPS = 4;
+  localparam int STOP_TICKS_LOW = 2000;
+  localparam int STOP_TICKS_HIGH = 6000;
+  localparam int STAMP_EDGES = 8;  // window before presentation, in clk_core edges
+  localparam int DECIDE_EDGES = 3;  // presentation to decision
+  localparam int TRAP_SEARCH_CYCLES = 2000;
+
+  function automatic int traps_on_ports();
+    int traps = 0;
+    for (int lane = 0; lane < 4 * HARTS; lane++) begin
+      if (rt_valid[lane] === 1'b1 && rt_kind[4*lane+:4] == 4'(KIND_TRAP)) traps++;
+    end
+    return traps;
+  endfunction
+
+  function automatic bit trap_ahead(int lookahead);
+    for (int h = 0; h < hart_count; h++) begin
+      for (int i = 0; i < lookahead && i < cores[h].records.size(); i++) begin
+        if (cores[h].records[i].kind == KIND_TRAP) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The clock falls half a cycle after the rising edge at which this returns
+  // and then stays low, so the group driven at that falling edge is presented
+  // at the first edge after the restart.
+  task automatic find_stop_edge(bit trap_after, output int traps_before, output int edges_since);
+    int lookahead = rng.between(1, 6);
+    int waited = 0;
+    traps_before = 0;
+    edges_since  = 0;
+    @(posedge clk_core);
+    if (trap_after) begin
+      bit found = trap_ahead(lookahead);
+      while (!found && waited < TRAP_SEARCH_CYCLES) begin
+        @(posedge clk_core);
+        waited++;
+        found = trap_ahead(lookahead);
+      end
+      if (!found) fail("no trap ahead of a clock stop");
+      return;
+    end
+
+    while (traps_on_ports() == 0 && waited < TRAP_SEARCH_CYCLES) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    if (traps_on_ports() == 0) fail("no trap presented ahead of a clock stop");
+    traps_before = traps_on_ports();
+    edges_since  = rng.between(DECIDE_EDGES, STAMP_EDGES - 1);
+    repeat (edges_since) @(posedge clk_core);
+  endtask
+
+  task automatic test_core_clock_stop();
+    longint unsigned ticks_stopped = 0;
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    timebase_check.log_edges({out_dir, "timebase.edges"});
+    compare_options = {" --edges ", out_dir, "timebase.edges"};
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+
+    for (int stop = 0; stop < CLOCK_STOPS; stop++) begin
+      bit trap_after = (stop % 2 == 0);
+      int ticks = rng.between(STOP_TICKS_LOW, STOP_TICKS_HIGH);
+      int traps_before;
+      int edges_since;
+      int traps_after = 0;
+      longint unsigned stopped_at;
+
+      core_cycles(rng.between(300, 1200));
+      if (any_core_finished()) fail("a core model finished before every clock stop was made");
+      find_stop_edge(trap_after, traps_before, edges_since);
+      #1;
+      core_clock_stopped = 1'b1;
+      #(2 * core_half_ps);
+      if (clk_core !== 1'b0) fail("clk_core did not stop low");
+      stopped_at = core_cycle;
+      #(longint'(ticks) * timebase.tick_ps);
+      if (core_cycle != stopped_at) fail("clk_core ran while it was stopped");
+      ticks_stopped += 64'(ticks);
+
+      start_core_clock();
+      for (int edge_number = 0; edge_number < STAMP_EDGES; edge_number++) begin
+        if (edge_number > 0) @(posedge clk_core);
+        traps_after += traps_on_ports();
+      end
+      note($sformatf(
+           "clock stop %0d: %0d ticks after cycle %0d, trap records %0d presented %0d edges before, %0d in the %0d edges after",
+           stop,
+           ticks,
+           stopped_at,
+           traps_before,
+           edges_since,
+           traps_after,
+           STAMP_EDGES
+           ));
+      if (trap_after && traps_after == 0)
+        fail($sformatf(
+             "clock stop %0d: no trap record within %0d edges of the restart", stop, STAMP_EDGES));
+    end
+
+    if (timebase_check.stops != 64'(CLOCK_STOPS))
+      fail($sformatf(
+           "timebase check saw %0d stops, %0d were made", timebase_check.stops, CLOCK_STOPS));
+    if (timebase_check.stopped_codes + 64'(CLOCK_STOPS) < ticks_stopped)
+      fail($sformatf(
+           "%0d codes passed while clk_core was stopped, expected about %0d",
+           timebase_check.stopped_codes,
+           ticks_stopped
+           ));
+    wait_cores_finished(200000);
+    finish_programs();
+  endtask
+
   // WINDOW READ AGAINST A FUNNEL WRITE
   // One word of every frame of a segment is read well before the funnel
   // reaches it, then read back to back while the funnel writes the segment,
@@ -2588,6 +2713,7 @@ module tb_top;
       "flush_sequence": test_flush_sequence();
       "flush_core_stopped": test_flush_core_stopped(1'b0);
       "flush_core_stopped_reset": test_flush_core_stopped(1'b1);
+      "core_clock_stop": test_core_clock_stop();
       "window_read_write": test_window_read_write();
       "axi_sink": test_axi_sink();
       "debugger_bringup": test_debugger_bringup();
