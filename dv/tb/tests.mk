@@ -181,13 +181,18 @@ tb_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TB_BUILD_JOBS))
 # Every .cpp file is compiled on its own, so that make spreads the model over
 # TB_BUILD_JOBS cores. Verilator inlines the test tasks into one coroutine of
 # the bench module, which no split option divides, and gcc spends most of the
-# build on that function at -Os. The bench module's own files are therefore
-# compiled at TB_BENCH_OPT, and the RTL keeps the default -Os. The precompiled
-# header is refused at another level, so those files read the header itself.
+# build on that function at -Os. The file that holds it, the largest one that
+# defines an initial coroutine of the bench module, is therefore compiled at
+# TB_BENCH_OPT. The other files of the bench module keep the default -Os,
+# because Verilator also inlines per-cycle code into the bench module (the
+# fabric side, the bound checkers and the bench's clocked blocks), and that
+# code at -O0 slowed every top-level run by about a third. The precompiled
+# header is refused at another level, so the file reads the header itself.
 TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 5000 --output-groups 0
 TB_BENCH_OPT ?= -O0
-tb_bench_opt = --eval='Vtb_$(1)_tb_$(1)%.o: OPT_FAST := $(TB_BENCH_OPT)' \
-  --eval='Vtb_$(1)_tb_$(1)%.o: VK_PCH_I_FAST :='
+tb_bench_opt = $$(grep -l -E '^VlCoroutine Vtb_$(1)_tb_$(1)___eval_initial__.*\{$$' \
+  $(@D)/Vtb_$(1)_tb_$(1)__*.cpp | xargs ls -S | head -1 | \
+  sed 's|.*/\(.*\)\.cpp$$|--eval=\1.o:OPT_FAST:=$(TB_BENCH_OPT) --eval=\1.o:VK_PCH_I_FAST:=|')
 
 # COVERAGE BUILDS
 # With COVERAGE=1 the benches are built apart in obj_enc_cov and obj_top_cov,
