@@ -90,6 +90,10 @@ trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)
 flush_core_stopped_PROGS := $(MEASURED)
 flush_core_stopped_reset_PROGS := $(MEASURED)
+# Four stops of clk_core in traffic. SYNC_PER 64 adds periodic SYNCs, so
+# harts without traps also stamp some groups near a stop.
+core_clock_stop_PROGS := $(MEASURED)
+core_clock_stop_SET := sync_per=64 max_records=6000
 window_read_write_PROGS := $(MEASURED)
 window_read_write_SET := max_records=16000
 axi_sink_PROGS := $(MEASURED)
@@ -177,13 +181,18 @@ tb_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TB_BUILD_JOBS))
 # Every .cpp file is compiled on its own, so that make spreads the model over
 # TB_BUILD_JOBS cores. Verilator inlines the test tasks into one coroutine of
 # the bench module, which no split option divides, and gcc spends most of the
-# build on that function at -Os. The bench module's own files are therefore
-# compiled at TB_BENCH_OPT, and the RTL keeps the default -Os. The precompiled
-# header is refused at another level, so those files read the header itself.
+# build on that function at -Os. The file that holds it, the largest one that
+# defines an initial coroutine of the bench module, is therefore compiled at
+# TB_BENCH_OPT. The other files of the bench module keep the default -Os,
+# because Verilator also inlines per-cycle code into the bench module (the
+# fabric side, the bound checkers and the bench's clocked blocks), and that
+# code at -O0 slowed every top-level run by about a third. The precompiled
+# header is refused at another level, so the file reads the header itself.
 TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 5000 --output-groups 0
 TB_BENCH_OPT ?= -O0
-tb_bench_opt = --eval='Vtb_$(1)_tb_$(1)%.o: OPT_FAST := $(TB_BENCH_OPT)' \
-  --eval='Vtb_$(1)_tb_$(1)%.o: VK_PCH_I_FAST :='
+tb_bench_opt = $$(grep -l -E '^VlCoroutine Vtb_$(1)_tb_$(1)___eval_initial__.*\{$$' \
+  $(@D)/Vtb_$(1)_tb_$(1)__*.cpp | xargs ls -S | head -1 | \
+  sed 's|.*/\(.*\)\.cpp$$|--eval=\1.o:OPT_FAST:=$(TB_BENCH_OPT) --eval=\1.o:VK_PCH_I_FAST:=|')
 
 # COVERAGE BUILDS
 # With COVERAGE=1 the benches are built apart in obj_enc_cov and obj_top_cov,
