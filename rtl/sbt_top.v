@@ -136,6 +136,7 @@ module sbt_top #(
   wire [SBT_WORD_W*NUM_HARTS-1:0] fifo_wr_data;
   wire [NUM_HARTS-1:0] fifo_wr_entry;
   wire [NUM_HARTS-1:0] enc_idle;
+  wire [NUM_HARTS-1:0] back_idle;
   wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
 
   // RESETS
@@ -194,6 +195,7 @@ module sbt_top #(
           .fifo_wr_data   (fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
           .fifo_wr_entry  (fifo_wr_entry[hart]),
           .enc_idle       (enc_idle[hart]),
+          .back_idle      (back_idle[hart]),
           .ovf_count_gray (ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
       );
     end
@@ -215,6 +217,7 @@ module sbt_top #(
       .fifo_wr_data   (fifo_wr_data),
       .fifo_wr_entry  (fifo_wr_entry),
       .enc_idle       (enc_idle),
+      .back_idle      (back_idle),
       .ovf_count_gray (ovf_count_gray),
       .trigger        (trigger),
       .cfg_hart       (cfg_hart),

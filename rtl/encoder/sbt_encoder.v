@@ -31,6 +31,7 @@ module sbt_encoder (
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    back_idle,
     ovf_count_gray
 );
 
@@ -71,6 +72,7 @@ module sbt_encoder (
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
   output wire fifo_wr_entry;
   output wire enc_idle;
+  output wire back_idle;
   output wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
 
   // FRONT END TO BACK END
@@ -141,6 +143,7 @@ module sbt_encoder (
 
   // The front end counts both queues' credits, so it is idle only when
   // every entry it wrote has been read.
-  assign enc_idle = sbt_enc_fe_idle && sbt_enc_back_idle;
+  assign enc_idle  = sbt_enc_fe_idle && sbt_enc_back_idle;
+  assign back_idle = sbt_enc_back_idle;
 
 endmodule

@@ -10,6 +10,7 @@ module sbt_enc_fifo (
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    back_idle,
     ovf_count_gray,
     clk_fabric,
     rst_fabric_n,
@@ -48,6 +49,7 @@ module sbt_enc_fifo (
   input wire [SBT_WORD_W-1:0] fifo_wr_data;
   input wire fifo_wr_entry;
   input wire enc_idle;
+  input wire back_idle;
   input wire [OVF_W-1:0] ovf_count_gray;
 
   // FABRIC SIDE
@@ -75,6 +77,7 @@ module sbt_enc_fifo (
   reg  [          FLAGS-1:0] sbt_fifo_entry_flags;
   reg  [SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
   reg                        sbt_fifo_wr_busy;
+  reg                        sbt_fifo_wr_back_idle;  // back_idle a cycle late
   wire                       sbt_fifo_wr_open;
   wire                       sbt_fifo_wr_store;
   wire                       sbt_fifo_wr_accept;
@@ -343,13 +346,28 @@ module sbt_enc_fifo (
 
   // SPECULATIVE STORE
   // The slot at the write pointer takes the offered word and entry flag on
-  // every cycle that the free count shows room, valid or not, and only the
-  // pointer waits for the valid. That keeps the valid off the macro's write
-  // gating. A word stored without the valid lies beyond the write pointer,
-  // where the read side never looks, and the next store replaces it. The
-  // store waits for this side to be up, because until then the read side
-  // can still hold words of the session before the restart.
-  assign sbt_fifo_wr_store = sbt_fifo_wr_up & (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
+  // every cycle that the free count shows room while the back end is busy,
+  // valid or not, and only the pointer waits for the valid. That keeps the
+  // valid off the macro's write gating. A word stored without the valid lies
+  // beyond the write pointer, where the read side never looks, and the next
+  // store replaces it. The store waits for this side to be up, because until
+  // then the read side can still hold words of the session before the
+  // restart.
+  //
+  // The back end's idle is registered in the encoder and again here. It
+  // still falls several cycles ahead of the packer's first word and rises
+  // only after its last, so a hart with nothing to trace leaves the macro
+  // unwritten.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_fifo_wr_back_idle <= 1'b1;
+    end else begin
+      sbt_fifo_wr_back_idle <= back_idle;
+    end
+  end
+
+  assign sbt_fifo_wr_store = sbt_fifo_wr_up & ~sbt_fifo_wr_back_idle &
+      (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
 
   // ENTRY FLAGS
   // One flag per frame in flops beside the macro. The read side only looks

@@ -15,6 +15,7 @@ module sbt_fabric #(
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    back_idle,
     ovf_count_gray,
     trigger,
     cfg_hart,
@@ -79,6 +80,7 @@ module sbt_fabric #(
   input wire [SBT_WORD_W*NUM_HARTS-1:0] fifo_wr_data;
   input wire [NUM_HARTS-1:0] fifo_wr_entry;
   input wire [NUM_HARTS-1:0] enc_idle;
+  input wire [NUM_HARTS-1:0] back_idle;
   input wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
   input wire [NUM_HARTS-1:0] trigger;
 
@@ -177,6 +179,7 @@ module sbt_fabric #(
           .fifo_wr_data  (fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
           .fifo_wr_entry (fifo_wr_entry[hart]),
           .enc_idle      (enc_idle[hart]),
+          .back_idle     (back_idle[hart]),
           .ovf_count_gray(ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W]),
           .clk_fabric    (clk_fabric),
           .rst_fabric_n  (rst_fabric_n),
