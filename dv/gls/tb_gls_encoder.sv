@@ -48,6 +48,7 @@ module tb_gls_encoder;
   wire [SBT_WORD_W-1:0] fifo_wr_data;
   wire fifo_wr_entry;
   wire enc_idle;
+  wire back_idle;
   wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
   reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;
 
@@ -163,13 +164,27 @@ module tb_gls_encoder;
     fifo_free <= FIFO_WORDS - fifo_seen_used;
   end
 
+  // STORE GATE
+  // The FIFO stores nothing while back_idle of the cycle before is high.
+  reg back_idle_seen = 1'b1;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n !== 1'b1) begin
+      back_idle_seen <= 1'b1;
+    end else begin
+      if (fifo_wr_valid === 1'b1 && back_idle_seen !== 1'b0)
+        fail("FIFO write while back_idle of the cycle before was high");
+      back_idle_seen <= back_idle;
+    end
+  end
+
   // OUTPUT CHECKS
   // No group may be dropped: without STALL_EN the reader never holds, and
   // with it the core honours stall and every hold is far shorter than
   // STALL_LIMIT.
   always @(posedge clk_core) begin
     if (cycle >= KNOWN_CYCLE) begin
-      if ((^{stall, trigger, fifo_wr_valid, enc_idle, ovf_count_gray}) === 1'bx)
+      if ((^{stall, trigger, fifo_wr_valid, enc_idle, back_idle, ovf_count_gray}) === 1'bx)
         fail("control output unknown");
       if (stall === 1'b1 && !stall_enabled) fail("stall raised with STALL_EN clear");
       if (stall === 1'b1 && !stall_before) stall_rises = stall_rises + 1;
@@ -225,7 +240,7 @@ module tb_gls_encoder;
     @(negedge clk_core);
     // The write word and its entry flag leave flops without reset, so they
     // are checked only while fifo_wr_valid qualifies them.
-    if ((^{stall, trigger, fifo_wr_valid, enc_idle, ovf_count_gray}) === 1'bx)
+    if ((^{stall, trigger, fifo_wr_valid, enc_idle, back_idle, ovf_count_gray}) === 1'bx)
       fail("control output unknown after the reset");
     wait (cycle == ENABLE_CYCLE);
     @(negedge clk_core);

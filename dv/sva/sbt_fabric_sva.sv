@@ -12,6 +12,7 @@ module sbt_enc_fifo_sva #(
     input logic [     63:0] fifo_wr_data,
     input logic             fifo_wr_entry,
     input logic             enc_idle,
+    input logic             back_idle,
     input logic [      7:0] fifo_free,
     input logic             wr_accept,
     input logic             wr_active,
@@ -27,6 +28,8 @@ module sbt_enc_fifo_sva #(
     input logic [PTR_W-1:0] wr_free_hold,
     input logic [PTR_W-1:0] wr_free_step,
     input logic             wr_store,
+    input logic             wr_back_idle,
+    input logic             ram_wr_enable,
     input logic             rd_active,
     input logic             rd_peer_up,
     input logic [PTR_W-1:0] rd_ptr,
@@ -115,6 +118,22 @@ module sbt_enc_fifo_sva #(
   a_wr_store_free_slot :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       wr_store && rd_active |-> PTR_W'(wr_ptr - rd_ptr) < PTR_W'(DEPTH));
+
+  // WRITE POWER
+  // The store is gated by the back end's idle of the cycle before, so a
+  // word offered under that gate would be lost. A hart whose records are
+  // all filtered keeps its back end idle and leaves the macro unwritten.
+  a_wr_valid_stored :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) fifo_wr_valid |-> !wr_back_idle);
+
+  a_wr_accept_stored :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) wr_accept |-> wr_store);
+
+  a_idle_no_store :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) back_idle && $past(
+      back_idle
+  ) |-> !ram_wr_enable);
+
   a_wr_gray_step :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) wr_peer_up && $past(
       wr_peer_up
@@ -680,6 +699,7 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .fifo_wr_data (fifo_wr_data),
     .fifo_wr_entry(fifo_wr_entry),
     .enc_idle     (enc_idle),
+    .back_idle    (back_idle),
     .fifo_free    (fifo_free),
     .wr_accept    (sbt_fifo_wr_accept),
     .wr_active    (sbt_fifo_wr_active),
@@ -695,6 +715,8 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .wr_free_hold (sbt_fifo_wr_free_hold),
     .wr_free_step (sbt_fifo_wr_free_step),
     .wr_store     (sbt_fifo_wr_store),
+    .wr_back_idle (sbt_fifo_wr_back_idle),
+    .ram_wr_enable(u_ram.u_macro.wen_in),
     .rd_active    (sbt_fifo_rd_active),
     .rd_peer_up   (sbt_fifo_rd_peer_up),
     .rd_ptr       (sbt_fifo_rd_ptr),

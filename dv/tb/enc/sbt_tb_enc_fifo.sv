@@ -5,6 +5,7 @@ module sbt_tb_enc_fifo (
     input  logic        wr_valid,
     input  logic [63:0] wr_data,
     input  logic        wr_entry,
+    input  logic        back_idle,
     output logic [ 7:0] free
 );
 
@@ -31,6 +32,21 @@ module sbt_tb_enc_fifo (
   initial begin
     void'($value$plusargs("seed=%d", seed));
     rng = new(64'(seed) ^ 64'h0f1f0);
+  end
+
+  // STORE GATE
+  // The FIFO stores nothing while the back end's idle of the cycle before is
+  // high, so a word offered then would be lost.
+  logic back_idle_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_idle_seen <= 1'b1;
+    end else begin
+      if (wr_valid === 1'b1 && back_idle_seen !== 1'b0)
+        fail("FIFO write while back_idle of the cycle before was high");
+      back_idle_seen <= back_idle;
+    end
   end
 
   // WRITE SIDE

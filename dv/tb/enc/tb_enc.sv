@@ -56,6 +56,7 @@ module tb_enc;
   logic [ 63:0] fifo_wr_data;
   logic         fifo_wr_entry;
   logic         enc_idle;
+  logic         back_idle;
   logic [ 31:0] ovf_count_gray;
   logic         fifo_clear;
 
@@ -64,13 +65,14 @@ module tb_enc;
   sbt_encoder dut (.*);
 
   sbt_tb_enc_fifo fifo (
-      .clk     (clk_core),
-      .rst_n   (rst_core_n),
-      .clear   (fifo_clear),
-      .wr_valid(fifo_wr_valid),
-      .wr_data (fifo_wr_data),
-      .wr_entry(fifo_wr_entry),
-      .free    (fifo_free)
+      .clk      (clk_core),
+      .rst_n    (rst_core_n),
+      .clear    (fifo_clear),
+      .wr_valid (fifo_wr_valid),
+      .wr_data  (fifo_wr_data),
+      .wr_entry (fifo_wr_entry),
+      .back_idle(back_idle),
+      .free     (fifo_free)
   );
 
   sbt_tb_watchdog watchdog (.clk(clk_core));
@@ -101,7 +103,8 @@ module tb_enc;
   always @(posedge clk_core) begin
     if (rst_core_n === 1'b1) begin
       if (trigger !== 1'b0) fail("trigger is not low");
-      if ($isunknown({stall, fifo_wr_valid, enc_idle})) fail("unknown encoder control output");
+      if ($isunknown({stall, fifo_wr_valid, enc_idle, back_idle}))
+        fail("unknown encoder control output");
       if (stall === 1'b1) begin
         stall_run++;
         if (stall_run > longest_stall_run) longest_stall_run = stall_run;
