@@ -5,6 +5,7 @@ module sbt_fifo_formal (
     input wire rst_fabric_in_n,
     input wire env_produce,
     input wire env_write,
+    input wire env_back_idle,
     input wire env_take,
     input wire env_enable,
     input wire env_mark
@@ -31,6 +32,7 @@ module sbt_fifo_formal (
   wire [ 63:0] fifo_wr_data;
   wire         fifo_wr_entry;
   wire         enc_idle;
+  wire         back_idle;
   wire         fifo_done;
   wire         frame_valid;
   wire [127:0] frame_data;
@@ -116,6 +118,7 @@ module sbt_fifo_formal (
       .fifo_wr_data  (fifo_wr_data),
       .fifo_wr_entry (fifo_wr_entry),
       .enc_idle      (enc_idle),
+      .back_idle     (back_idle),
       .ovf_count_gray(32'd0),
       .clk_fabric    (clk_fabric),
       .rst_fabric_n  (rst_fabric_n),
@@ -161,10 +164,15 @@ module sbt_fifo_formal (
 
   // WRITER
   // Frames are produced whole, as the encoder pads every stream to a frame.
-  reg [SEQ_W-1:0] env_seq;
-  reg [      2:0] env_pending;
+  // The back end's idle is free, and a word is offered only while the FIFO's
+  // copy of it reads busy, which the encoder keeps to by lowering it several
+  // cycles ahead of its first word.
+  reg  [SEQ_W-1:0] env_seq;
+  reg  [      2:0] env_pending;
+  wire             env_open = (fifo_free != 8'd0) && !u_fifo.sbt_fifo_wr_back_idle;
 
-  assign fifo_wr_valid = env_write && (env_pending != 3'd0) && (fifo_free != 8'd0);
+  assign back_idle     = env_back_idle;
+  assign fifo_wr_valid = env_write && (env_pending != 3'd0) && env_open;
   assign fifo_wr_data  = {{PAD_W{1'b0}}, writer_tag, env_seq};
   assign fifo_wr_entry = env_seq[1] ^ env_seq[2];
   assign enc_idle      = (env_pending == 3'd0);
