@@ -51,3 +51,40 @@ $(eval $(call eqy_proof,m079,M079,formal/eqy/sbt_regs_m079.eqy,,rtl/fabric/sbt_r
 FORMAL_TARGETS += formal-eqy formal-eqy-m060 formal-eqy-m079
 
 formal-eqy: formal-eqy-m048-hit formal-eqy-m048-index
+
+# FIFO READ STAGE
+# M100 and M102 change the reset of the FIFO's read stage, whose two clocks
+# eqy cannot model. Each is proved by a SymbiYosys miter of the FIFO and the
+# mutated copy from reset, at full size, with the clocks turned into load
+# enables. The gate copy is the mutated file with its module renamed. The
+# arguments are the row in lower case and the row.
+FORMAL_MITER_SRC := formal/eqy/sbt_fifo_miter.sby formal/eqy/sbt_fifo_miter.sv \
+  formal/eqy/fakeregfile_miter.v formal/common/sbt_clock_enable_map.v \
+  formal/common/sbt_sync_cell_meta.v rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v \
+  rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v rtl/include/sbt_defs.vh \
+  rtl/include/sbt_fab_defs.vh
+
+define fifo_miter_proof
+.PHONY: formal-miter-$(1)
+
+formal-miter-$(1): $(FORMAL_MITER_SRC) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_EQY_DIR)/miter-$(1)
+	@mkdir -p $(FORMAL_EQY_DIR)/miter-$(1)/gate
+	@$(PYTHON) scripts/mutants.py apply --id $(2) --out $(FORMAL_EQY_DIR)/miter-$(1)/gate > /dev/null
+	@sed 's/^module sbt_enc_fifo (/module sbt_enc_fifo_gate (/' \
+	  $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_enc_fifo.v > $(FORMAL_EQY_DIR)/miter-$(1)/sbt_enc_fifo_gate.v
+	@grep -q '^module sbt_enc_fifo_gate (' $(FORMAL_EQY_DIR)/miter-$(1)/sbt_enc_fifo_gate.v \
+	  || { echo "formal-miter-$(1): FAIL, the gate module was not renamed"; exit 1; }
+	@cp $(FORMAL_MITER_SRC) $(FORMAL_EQY_DIR)/miter-$(1)/
+	@start=$$$$(date +%s); \
+	cd $(FORMAL_EQY_DIR)/miter-$(1) && sby -f sbt_fifo_miter.sby $(1) > sby.log 2>&1; status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-$(1): $$$$result in $$$$(( $$$$(date +%s) - start )) s"; \
+	if [ $$$$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$$$status
+endef
+
+$(eval $(call fifo_miter_proof,m100,M100))
+$(eval $(call fifo_miter_proof,m102,M102))
+
+FORMAL_TARGETS += formal-miter-m100 formal-miter-m102
