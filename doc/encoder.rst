@@ -84,6 +84,7 @@ fifo_wr_valid     out   1      write one word
 fifo_wr_data      out   64     word, byte 0 first in stream order
 fifo_wr_entry     out   1      the word starts an entry-point frame
 enc_idle          out   1      nothing held, no open map and no jump count
+back_idle         out   1      both queues and the back end empty, registered
 ovf_count_gray    out   32     OVF packets sent, gray coded, registered
 ================  ====  =====  =================================================
 
@@ -337,15 +338,22 @@ because synthesis merges the subtractions and the valid lands in their
 carry chain.
 
 The word and its entry flag are stored in the slot at the write pointer in
-every cycle in which the free count shows room and the write side of the
-crossing is up, whether or not the valid is asserted. Only the pointer
-waits for the valid, so the valid does not reach the macro's write gating.
-A word stored without the valid lies beyond the write pointer, where the
-read side never looks, and the next store replaces it. The macro is
-therefore written in nearly every core cycle once the crossing is up, even
-while the hart is disabled. That costs write power but no bandwidth. The
-store could only be gated by a registered notice of the next word from the
-packer, and the encoder has no such port.
+every cycle in which the free count shows room, the write side of the
+crossing is up and the back end is busy, whether or not the valid is
+asserted. Only the pointer waits for the valid, so the valid does not
+reach the macro's write gating. A word stored without the valid lies
+beyond the write pointer, where the read side never looks, and the next
+store replaces it.
+
+The back end counts as busy while the FIFO's registered copy of
+``back_idle`` is low. ``back_idle`` is the registered idle of the back-end
+unit, brought out of the encoder as a boundary port. It falls in the
+second cycle after the first push into the main queue, while the packer's
+first word of that entry leaves no earlier than the tenth, and it rises in
+the second cycle after the last word, because the packer counts as busy
+while it holds a byte, owes a pad or has a word in its output flop. The
+margins that the FIFO relies on are stated in the interface specification
+(Encoder FIFO writes).
 
 ==============================================  ========  ===========
 result (``make synth-fabric``, slow corner)     measured  design rule

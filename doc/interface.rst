@@ -447,6 +447,29 @@ enabled again while its queues still hold more than the thresholds allow
 can drop groups in its first cycles. Groups that still find no credit are
 dropped as above.
 
+Encoder FIFO writes
+-------------------
+
+Each encoder writes up to one 64-bit word a core cycle into its hart's
+FIFO with ``fifo_wr_valid``, ``fifo_wr_data`` and ``fifo_wr_entry``. It
+also drives ``back_idle``, which lets the FIFO leave its macro unwritten
+while the hart has nothing to send.
+
+==========  ================  =============================================
+signal      direction         meaning when high
+==========  ================  =============================================
+back_idle   encoder to FIFO   both queues are empty and the back end and
+                              packer hold nothing, registered
+==========  ================  =============================================
+
+The FIFO registers ``back_idle`` and stores into its macro only while that
+copy is low, so ``fifo_wr_valid`` must be low in every cycle that follows a
+cycle with ``back_idle`` high. The encoder keeps a margin on both sides.
+``back_idle`` falls at least 8 cycles before the first word of an admitted
+group and rises 2 cycles after the last word, pad words included. A hart
+that is disabled, filtered or waiting for its start comparator therefore
+leaves the macro unwritten.
+
 Frames and segments
 -------------------
 
