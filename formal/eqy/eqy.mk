@@ -51,3 +51,40 @@ $(eval $(call eqy_proof,m079,M079,formal/eqy/sbt_regs_m079.eqy,,rtl/fabric/sbt_r
 FORMAL_TARGETS += formal-eqy formal-eqy-m060 formal-eqy-m079
 
 formal-eqy: formal-eqy-m048-hit formal-eqy-m048-index
+
+# MITER OF ONE ROW
+# Gold is the checked-out RTL and gate a copy with the row applied, whose
+# mutated module is renamed so that one proof reads both copies. sby runs
+# one process at a time and exits non-zero unless every task ends in PASS,
+# so a failed, undecided or timed-out proof fails the target. The arguments
+# are the target name, the row, the sby file, the proof sources, the gold
+# RTL and the mutated module.
+define miter_proof
+.PHONY: formal-miter-$(1)
+
+formal-miter-$(1): $(3) $(4) $(5) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_EQY_DIR)/miter-$(1)
+	@mkdir -p $(FORMAL_EQY_DIR)/miter-$(1)/gold $(FORMAL_EQY_DIR)/miter-$(1)/gate
+	@cp $(5) $(FORMAL_EQY_DIR)/miter-$(1)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id $(2) --out $(FORMAL_EQY_DIR)/miter-$(1)/gate > /dev/null
+	@sed 's/^module $(6) (/module $(6)_gate (/' $(FORMAL_EQY_DIR)/miter-$(1)/gate/$(6).v \
+	  > $(FORMAL_EQY_DIR)/miter-$(1)/gate/$(6)_gate.v
+	@cp -r rtl/include $(FORMAL_EQY_DIR)/miter-$(1)/include
+	@cp $(3) $(4) $(FORMAL_EQY_DIR)/miter-$(1)/
+	@start=$$$$(date +%s); \
+	cd $(FORMAL_EQY_DIR)/miter-$(1) && sby -j 1 -f $(notdir $(3)) > sby.log 2>&1; status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-$(1): $$$$result in $$$$(( $$$$(date +%s) - start )) s"; \
+	if [ $$$$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$$$status
+endef
+
+# Each miter holds two copies of the changed unit and of the units that read
+# it, with the units that see the same inputs in both copies removed and
+# driven from shared inputs. The copies leave one reset together, and the
+# flops without a reset power up alike in both. The induction asserts every
+# register equal in both copies, or equal under the valid bit it is read
+# with, so one step closes it.
+$(eval $(call miter_proof,m066,M066,formal/eqy/sbt_sync_m066.sby,formal/eqy/sbt_sync_m066_miter.sv formal/eqy/sbt_sync_view.sv,rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v,sbt_sync))
+
+FORMAL_TARGETS += formal-miter-m066
