@@ -38,7 +38,8 @@ $(eval $(call eqy_proof,m048-index,M048,formal/eqy/sbt_jtc_index.eqy,formal/eqy/
 # within its limit, so it is not part of make formal.
 $(eval $(call eqy_proof,m040,M040,formal/eqy/sbt_backend_lane.eqy,formal/eqy/sbt_backend_lane_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
 
-# The induction of M053 fails, so it is not part of make formal.
+# The induction of M053 fails, so it is not part of make formal. The row is
+# proved by formal-miter-m053 below.
 $(eval $(call eqy_proof,m053,M053,formal/eqy/sbt_backend_last.eqy,formal/eqy/sbt_backend_pass_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
 
 $(eval $(call eqy_proof,m060,M060,formal/eqy/sbt_ingress_valid.eqy,formal/eqy/sbt_ingress_view.sv,rtl/encoder/sbt_ingress.v))
@@ -85,6 +86,13 @@ endef
 # flops without a reset power up alike in both. The induction asserts every
 # register equal in both copies, or equal under the valid bit it is read
 # with, so one step closes it.
+FORMAL_MITER_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
+  rtl/encoder/sbt_former.v rtl/encoder/sbt_packer.v
+
+# The last flags of M053 reach neither the compressor nor the cache, so
+# their inputs are compared exactly and both are removed with the packer.
+$(eval $(call miter_proof,m053,M053,formal/eqy/sbt_backend_m053.sby,formal/eqy/sbt_backend_m053_miter.sv,$(FORMAL_MITER_BACKEND_RTL),sbt_backend))
+
 $(eval $(call miter_proof,m066,M066,formal/eqy/sbt_sync_m066.sby,formal/eqy/sbt_sync_m066_miter.sv formal/eqy/sbt_sync_view.sv,rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v,sbt_sync))
 
-FORMAL_TARGETS += formal-miter-m066
+FORMAL_TARGETS += formal-miter-m053 formal-miter-m066

@@ -1,0 +1,210 @@
+// Back end and former of M053 against the mutated copy, from reset.
+
+module sbt_backend_m053_miter (
+    clk_core,
+    rst_core_n,
+    cfg_hart,
+    hart_enable,
+    fabric_reset,
+    evq_valid,
+    evq_entry,
+    bq_valid,
+    bq_payload,
+    fifo_free,
+    addr_op_valid_s4,
+    addr_op_value_s4,
+    addr_op_length_s4,
+    addr_op_form_s4,
+    jtc_op_hit_s3,
+    jtc_op_index_s3,
+    packer_beat_ready,
+    packer_idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  `include "sbt_regs.vh"
+  `include "sbt_be_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam OPS = SBT_BE_LANES;
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
+  input wire hart_enable;
+  input wire fabric_reset;
+  input wire evq_valid;
+  input wire [SBT_ME_W-1:0] evq_entry;
+  input wire bq_valid;
+  input wire [SBT_BP_W-1:0] bq_payload;
+  input wire [SBT_FIFO_PTR_W:0] fifo_free;
+
+  // The proof script removes the compressor, the cache and the packer from
+  // both copies and drives their outputs in both from these inputs.
+  input wire [OPS-1:0] addr_op_valid_s4;
+  input wire [OPS*SBT_ADDR_W-1:0] addr_op_value_s4;
+  input wire [OPS*SBT_BE_ALEN_W-1:0] addr_op_length_s4;
+  input wire [OPS-1:0] addr_op_form_s4;
+  input wire [OPS-1:0] jtc_op_hit_s3;
+  input wire [OPS*SBT_BE_JTC_IDX_W-1:0] jtc_op_index_s3;
+  input wire packer_beat_ready;
+  input wire packer_idle;
+
+  wire gold_evq_pop;
+  wire gold_bq_pop;
+  wire gold_be_idle;
+  wire gate_evq_pop;
+  wire gate_bq_pop;
+  wire gate_be_idle;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sbt_backend u_gold (
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .cfg_hart     (cfg_hart),
+      .hart_enable  (hart_enable),
+      .fabric_reset (fabric_reset),
+      .evq_valid    (evq_valid),
+      .evq_entry    (evq_entry),
+      .evq_pop      (gold_evq_pop),
+      .bq_valid     (bq_valid),
+      .bq_payload   (bq_payload),
+      .bq_pop       (gold_bq_pop),
+      .fifo_free    (fifo_free),
+      .fifo_wr_valid(),
+      .fifo_wr_data (),
+      .fifo_wr_entry(),
+      .be_idle      (gold_be_idle)
+  );
+
+  sbt_backend_gate u_gate (
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .cfg_hart     (cfg_hart),
+      .hart_enable  (hart_enable),
+      .fabric_reset (fabric_reset),
+      .evq_valid    (evq_valid),
+      .evq_entry    (evq_entry),
+      .evq_pop      (gate_evq_pop),
+      .bq_valid     (bq_valid),
+      .bq_payload   (bq_payload),
+      .bq_pop       (gate_bq_pop),
+      .fifo_free    (fifo_free),
+      .fifo_wr_valid(),
+      .fifo_wr_data (),
+      .fifo_wr_entry(),
+      .be_idle      (gate_be_idle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+`define BOTH(name) (u_gold.name == u_gate.name)
+`define FORMER(name) (u_gold.u_former.name == u_gate.u_former.name)
+
+  // BACK-END REGISTERS
+  // The last flags and the skid slot differ from a core reset on until a
+  // valid pass overwrites them, so they are compared under their valid bits.
+  wire same_config = `BOTH(sbt_be_enable_q) && `BOTH(sbt_be_va_code) && `BOTH(sbt_be_bmap) &&
+      `BOTH(sbt_be_jtc_code) && `BOTH(sbt_be_ras);
+  wire same_s1 = `BOTH(sbt_be_valid_s1) && `BOTH(sbt_be_sent_s1) && `BOTH(sbt_be_barrier_s1) &&
+      `BOTH(sbt_be_last_s1) && `BOTH(sbt_be_entry_s1);
+  wire same_control = `BOTH(sbt_be_valid_s2) && `BOTH(sbt_be_valid_s3) && `BOTH(sbt_be_valid_s4) &&
+      `BOTH(sbt_be_first_s2) && `BOTH(sbt_be_first_s3) && `BOTH(sbt_be_first_s4) &&
+      `BOTH(sbt_be_skid_valid);
+  wire same_fields = `BOTH(sbt_be_flush_s2) && `BOTH(sbt_be_flush_s3) && `BOTH(sbt_be_flush_s4) &&
+      `BOTH(sbt_be_lanes_s2) && `BOTH(sbt_be_lanes_s3) && `BOTH(sbt_be_lanes_s4) &&
+      `BOTH(sbt_be_ctrl_s2) && `BOTH(sbt_be_ctrl_s3) && `BOTH(sbt_be_ctrl_s4) &&
+      `BOTH(sbt_be_map_s2) && `BOTH(sbt_be_map_s3) && `BOTH(sbt_be_map_s4) &&
+      `BOTH(sbt_be_map_count_s2) && `BOTH(sbt_be_map_count_s3) && `BOTH(sbt_be_map_count_s4) &&
+      `BOTH(sbt_be_op_lane_s2) && `BOTH(sbt_be_op_lane_s3) && `BOTH(sbt_be_op_lane_s4) &&
+      `BOTH(sbt_be_payload_s2) && `BOTH(sbt_be_payload_s3) && `BOTH(sbt_be_payload_s4) &&
+      `BOTH(sbt_be_op_hit_s4) && `BOTH(sbt_be_op_index_s4);
+  wire same_last = (!u_gold.sbt_be_valid_s2 || `BOTH(sbt_be_last_s2)) &&
+      (!u_gold.sbt_be_valid_s3 || `BOTH(sbt_be_last_s3)) &&
+      (!u_gold.sbt_be_valid_s4 || `BOTH(sbt_be_last_s4));
+  wire same_skid = !u_gold.sbt_be_skid_valid || `BOTH(sbt_be_skid);
+
+  // FORMER REGISTERS
+  // The former loads its pass registers on former_ready, so a last flag that
+  // differs outside a loaded pass reaches sbt_former_flush_s5. That flop is
+  // read only through sbt_former_finish_s5 and while a pass is held, and a
+  // pass load always reloads it.
+  wire same_former_control = `FORMER(sbt_former_map_sent_q) && `FORMER(sbt_former_later_bits_q) &&
+      `FORMER(sbt_former_later_cnt_q) && `FORMER(sbt_former_valid_s5) && `FORMER(sbt_former_next_q) &&
+      `FORMER(sbt_former_slice_q) && `FORMER(sbt_former_have_s5) && `FORMER(sbt_former_finish_s5) &&
+      `FORMER(sbt_former_bar_ahead_s5) && `FORMER(sbt_former_remain_s5) && `FORMER(beat_valid) &&
+      `FORMER(sbt_former_skid_valid);
+  wire same_former_pass = `FORMER(sbt_former_total_s5) && `FORMER(sbt_former_cvalid_s5) &&
+      `FORMER(sbt_former_rank_s5) && `FORMER(sbt_former_aligned_s5) &&
+      `FORMER(sbt_former_pmap_first_s5) && `FORMER(sbt_former_pmap_nibble_s5) &&
+      `FORMER(sbt_former_pmap_cnt_s5) && `FORMER(sbt_former_jcnt_s5) && `FORMER(sbt_former_bar_s5) &&
+      `FORMER(sbt_former_wide_s5) && `FORMER(sbt_former_map_first_s5) &&
+      `FORMER(sbt_former_map_nibble_s5);
+  wire same_former_beat = `FORMER(beat_data) && `FORMER(beat_count) && `FORMER(beat_align) &&
+      `FORMER(beat_flush) && `FORMER(sbt_former_skid);
+  wire same_former_flush = !(u_gold.u_former.sbt_former_valid_s5 || u_gold.u_former.sbt_former_finish_s5) ||
+      `FORMER(sbt_former_flush_s5);
+
+  reg same_former_arrays;
+  integer index;
+
+  always @(*) begin
+    same_former_arrays = 1'b1;
+    for (index = 0; index < SBT_BE_CANDS; index = index + 1) begin
+      same_former_arrays = same_former_arrays &&
+          (u_gold.u_former.sbt_former_len_s5[index] == u_gate.u_former.sbt_former_len_s5[index]);
+    end
+    for (index = 0; index < OPS; index = index + 1) begin
+      same_former_arrays = same_former_arrays &&
+          (u_gold.u_former.sbt_former_tgt_s5[index] == u_gate.u_former.sbt_former_tgt_s5[index]);
+    end
+  end
+
+  // INPUTS OF THE REMOVED UNITS
+  // Each removed unit sees the same inputs in both copies, so its outputs
+  // are the same in both.
+  wire same_addr_in = `BOTH(sbt_be_advance) && `BOTH(sbt_be_go_s1) && `BOTH(sbt_be_lanes_s1) &&
+      `BOTH(sbt_be_barrier_code_s1) && `BOTH(sbt_be_tgt_s1) && `BOTH(sbt_be_tsel_s1) &&
+      `BOTH(sbt_be_slot_target_s1) && `BOTH(sbt_be_op_valid_s1) && `BOTH(sbt_be_op_lane_s1);
+  wire same_jtc_in = `BOTH(sbt_be_op_lookup_s1) && `BOTH(sbt_be_op_clear_s1) &&
+      `BOTH(sbt_be_op_target_s1) && `BOTH(sbt_be_pass_clear_s1);
+  wire same_packer_in = `BOTH(sbt_be_beat_valid) && `BOTH(sbt_be_beat_data) &&
+      `BOTH(sbt_be_beat_count) && `BOTH(sbt_be_beat_align) && `BOTH(sbt_be_beat_flush);
+
+  // OUTPUTS
+  wire same_ports = (gold_evq_pop == gate_evq_pop) && (gold_bq_pop == gate_bq_pop) &&
+      (gold_be_idle == gate_be_idle) && `BOTH(sbt_be_former_ready);
+
+`undef BOTH
+`undef FORMER
+
+  // RESET AND START STATE
+  // Both copies leave one reset together. Flops without a reset power up
+  // alike in both, because the row changes a reset value only.
+  reg step_zero = 1'b1;
+
+  always @(posedge clk_core) begin
+    step_zero <= 1'b0;
+  end
+
+  always @(*) begin
+    if (step_zero) begin
+      assume (!rst_core_n);
+      assume (same_s1 && same_fields && same_former_pass && same_former_beat && same_former_arrays);
+    end
+  end
+
+  // PROPERTIES
+  always @(*) begin
+    assert (same_ports);
+    assert (same_addr_in);
+    assert (same_jtc_in);
+    assert (same_packer_in);
+    assert (same_config && same_s1 && same_control && same_fields);
+    assert (same_last);
+    assert (same_skid);
+    assert (same_former_control && same_former_pass && same_former_beat && same_former_arrays);
+    assert (same_former_flush);
+  end
+
+endmodule
