@@ -35,7 +35,8 @@ $(eval $(call eqy_proof,m048-index,M048,formal/eqy/sbt_jtc_index.eqy,formal/eqy/
 
 # The cache partition of M040 took about five minutes of PDR once, and
 # since the last changes to the back end PDR has not closed it
-# within its limit, so it is not part of make formal.
+# within its limit, so it is not part of make formal. The row is proved by
+# formal-miter-m040 below.
 $(eval $(call eqy_proof,m040,M040,formal/eqy/sbt_backend_lane.eqy,formal/eqy/sbt_backend_lane_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
 
 # The induction of M053 fails, so it is not part of make formal. The row is
@@ -89,10 +90,15 @@ endef
 FORMAL_MITER_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
   rtl/encoder/sbt_former.v rtl/encoder/sbt_packer.v
 
+# M040 is proved in two tasks. The cache task shows that the cache reads the
+# lookup and target of an op only under its valid bit, and the back-end task
+# compares the cache's inputs in that way and removes the cache.
+$(eval $(call miter_proof,m040,M040,formal/eqy/sbt_backend_m040.sby,formal/eqy/sbt_backend_m040_miter.sv formal/eqy/sbt_jtc_lookup_miter.sv,$(FORMAL_MITER_BACKEND_RTL),sbt_backend))
+
 # The last flags of M053 reach neither the compressor nor the cache, so
 # their inputs are compared exactly and both are removed with the packer.
 $(eval $(call miter_proof,m053,M053,formal/eqy/sbt_backend_m053.sby,formal/eqy/sbt_backend_m053_miter.sv,$(FORMAL_MITER_BACKEND_RTL),sbt_backend))
 
 $(eval $(call miter_proof,m066,M066,formal/eqy/sbt_sync_m066.sby,formal/eqy/sbt_sync_m066_miter.sv formal/eqy/sbt_sync_view.sv,rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v,sbt_sync))
 
-FORMAL_TARGETS += formal-miter-m053 formal-miter-m066
+FORMAL_TARGETS += formal-miter-m040 formal-miter-m053 formal-miter-m066
