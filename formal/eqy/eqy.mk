@@ -1,9 +1,6 @@
 FORMAL_EQY_DIR := $(BUILD_DIR)/formal/eqy
 FORMAL_EQY_JOBS ?= 2
 FORMAL_EQY_COMMON := $(wildcard rtl/include/*.vh) dv/mutants/mutants.csv scripts/mutants.py
-FORMAL_EQY_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
-  rtl/encoder/sbt_former.v rtl/encoder/sbt_packer.v
-
 # PROOF OF ONE ROW
 # Gold is the checked-out RTL, gate a copy with the row applied, and only
 # the mutated file differs, so the gate reads the other files from gold.
@@ -69,16 +66,6 @@ FORMAL_TARGETS += formal-eqy-m004 formal-eqy-m017
 # indices under their hits.
 $(eval $(call eqy_proof,m048-hit,M048,formal/eqy/sbt_jtc_hit.eqy,formal/eqy/sbt_jtc_view.sv,rtl/encoder/sbt_jtc.v))
 $(eval $(call eqy_proof,m048-index,M048,formal/eqy/sbt_jtc_index.eqy,formal/eqy/sbt_jtc_view.sv,rtl/encoder/sbt_jtc.v))
-
-# The cache partition of M040 took about five minutes of PDR once, and
-# since the last changes to the back end PDR has not closed it
-# within its limit, so it is not part of make formal. The row is proved by
-# formal-miter-m040 below.
-$(eval $(call eqy_proof,m040,M040,formal/eqy/sbt_backend_lane.eqy,formal/eqy/sbt_backend_lane_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
-
-# The induction of M053 fails, so it is not part of make formal. The row is
-# proved by formal-miter-m053 below.
-$(eval $(call eqy_proof,m053,M053,formal/eqy/sbt_backend_last.eqy,formal/eqy/sbt_backend_pass_view.sv,$(FORMAL_EQY_BACKEND_RTL)))
 
 $(eval $(call eqy_proof,m060,M060,formal/eqy/sbt_ingress_valid.eqy,formal/eqy/sbt_ingress_view.sv,rtl/encoder/sbt_ingress.v))
 
