@@ -1,6 +1,7 @@
 FORMAL_EQY_DIR := $(BUILD_DIR)/formal/eqy
 FORMAL_EQY_JOBS ?= 2
 FORMAL_EQY_COMMON := $(wildcard rtl/include/*.vh) dv/mutants/mutants.csv scripts/mutants.py
+
 # PROOF OF ONE ROW
 # Gold is the checked-out RTL, gate a copy with the row applied, and only
 # the mutated file differs, so the gate reads the other files from gold.
