@@ -149,7 +149,8 @@ register          offset  access  fields (bits) and reset value
 ID                0x000   RO      0x5B7E0100
 CTRL              0x004   RW      EN (0), SINK_AXI (1), WRAP (2), FLUSH (3)
 STATUS            0x008   RO      IDLE (0), FULL (1), WRAPPED (2), ERR (3)
-HART_EN           0x00C   RW      MASK (7:0), reset 0
+HART_EN           0x00C   RW      MASK (7:0), reset with one bit set for
+                                  each present hart
 SYNC_PER          0x010   RW      PACKETS (16:0), reset 4096
 STALL_LIMIT       0x014   RW      CYCLES (15:0), reset 1024
 OVF_SPACE         0x018   RW      WORDS (7:0), reset 32
@@ -229,9 +230,12 @@ A CTRL write that sets EN from 0 starts a trace session. It latches
 SINK_AXI, WRAP, SINK_BASE and SINK_SIZE for the session, clears FULL,
 WRAPPED and ERR, sets SINK_WPTR and SINK_IPTR to 0 and restarts the
 segment sequence number. A hart traces while CTRL.EN and its HART_EN bit
-are both set. When its enable rises, the encoder samples HART_CFG[h],
-its comparator registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its
-first traced record starts with a SYNC of reason enable.
+are both set. HART_EN resets with a bit set for each present hart, so a
+bring-up that writes the sink registers, HART_CFG and SYNC_PER and then
+sets EN traces them all. HART_EN is written only to leave harts out. When
+its enable rises, the encoder samples HART_CFG[h], its comparator
+registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first traced
+record starts with a SYNC of reason enable.
 
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
 the session. EN clears at once, and the SINK_AXI and WRAP bits of that

@@ -314,7 +314,7 @@ module tb_top;
     hart_en_next = hart_en_expected;
     if (rst_fabric_n !== 1'b1) begin
       ctrl_en_next = 1'b0;
-      hart_en_next = 8'h00;
+      hart_en_next = 8'hff;
     end else if (psel && penable && pready === 1'b1 && pwrite && pslverr === 1'b0) begin
       if (paddr == REG_CTRL) ctrl_en_next = (pwdata & CTRL_EN) != 0 && (pwdata & CTRL_FLUSH) == 0;
       else if (paddr == REG_HART_EN) hart_en_next = pwdata[7:0];
@@ -1323,7 +1323,7 @@ module tb_top;
     apb.transfer(1'b0, REG_ID, '0, 4'h0, data, error);
     if (error || data !== ID_VALUE) fail($sformatf("ID read while leaving reset: 0x%08h", data));
     apb.check(REG_CTRL, 32'h0);
-    apb.check(REG_HART_EN, 32'h0);
+    apb.check(REG_HART_EN, 32'hff);
     apb.check(REG_STATUS, 32'h0, STATUS_FULL | STATUS_WRAPPED | STATUS_ERR);
 
     // IDLE can read 0 until both sides of every crossing are up. We hold it

@@ -562,7 +562,7 @@ module tb_sbt_regs;
 
   function automatic config_t config_reset();
     config_t value;
-    value.hart_en = 32'h0;
+    value.hart_en = (32'(1) << NUM_HARTS) - 1;
     value.sync_per = 32'd4096;
     value.stall_limit = 32'd1024;
     value.ovf_space = 32'd32;
