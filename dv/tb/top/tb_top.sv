@@ -1907,11 +1907,87 @@ module tb_top;
     run_axi_session(32'h0010_0000);
   endtask
 
-  // The debugger bring-up of the requirements into a 16 MB system-memory
-  // window. HART_EN resets to 0, so start_session writes it before CTRL.
+  // DEBUGGER BRING-UP
+  // The requirements' sequence as typed. Nothing else is written, so
+  // HART_EN, STALL_LIMIT, OVF_SPACE and FUNNEL_WEIGHT keep their reset
+  // values, and every hart must be traced from HART_EN's reset value.
+  localparam logic [31:0] BRINGUP_HART_CFG = 32'h0f82_1030;  // VA 48, BMAP 32, JTC 16, RAS 32
+  localparam logic [31:0] BRINGUP_SINK_SIZE = 32'h0100_0000;
+
+  // Frames of every hart in the image, and groups it presented while enabled
+  function automatic void require_every_hart_traced();
+    int frames[HARTS];
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+        if (code == 4'b1000 && image[base+16*slot] == 8'h00) continue;
+        frames[code[2:0]]++;
+      end
+    end
+    for (int h = 0; h < HARTS; h++) begin
+      if (frames[h] == 0 || admits[h] == 0 || enabled_groups[h] == 0)
+        fail($sformatf(
+             "hart %0d not traced: %0d frames, %0d groups admitted, %0d presented while enabled",
+             h,
+             frames[h],
+             admits[h],
+             enabled_groups[h]
+             ));
+      else note($sformatf("hart %0d: %0d frames, %0d groups admitted", h, frames[h], admits[h]));
+    end
+  endfunction
+
   task automatic test_debugger_bringup();
-    random_weights = 1'b0;
-    run_axi_session(32'h0100_0000);
+    logic [31:0] typed_wptr;
+    logic [31:0] typed_wptr_high;
+    bit idle;
+
+    // The model and the bench must see the values that the sequence writes.
+    for (int h = 0; h < HARTS; h++)
+      if (hart_cfg[h] != BRINGUP_HART_CFG)
+        fail($sformatf(
+             "hart %0d: HART_CFG 0x%08h in the test table, not the typed value", h, hart_cfg[h]));
+    if (sync_per != 4096 || stall_limit != 1024 || ovf_space != 32)
+      fail("SYNC_PER, STALL_LIMIT or OVF_SPACE in the test table differs from the typed values");
+    sink_size = BRINGUP_SINK_SIZE;
+    random_axi_gaps();
+    load_programs(max_records);
+    hold_cores(1'b1);
+    axi.open_window(SINK_BASE, longint'(sink_size));
+    case_session(8'hff);
+
+    // TYPED SEQUENCE
+    apb.write(REG_SINK_BASE_LO, SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, SINK_BASE[63:32]);
+    apb.write(REG_SINK_SIZE_LO, BRINGUP_SINK_SIZE);
+    apb.write(REG_SINK_SIZE_HI, 32'h0);
+    for (int h = 0; h < HARTS; h++) apb.write(REG_HART_CFG + 17'(4 * h), BRINGUP_HART_CFG);
+    apb.write(REG_SYNC_PER, 32'd4096);
+    apb.write(REG_CTRL, CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP);
+    hold_cores(1'b0);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    apb.write(REG_CTRL, CTRL_FLUSH);
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    apb.read(REG_SINK_WPTR_LO, typed_wptr);
+    apb.read(REG_SINK_WPTR_HI, typed_wptr_high);
+
+    // CHECKS
+    apb.check(REG_HART_EN, 32'hff);
+    apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
+    read_axi_sink();
+    if (typed_wptr_high != 0 || typed_wptr != axi_wptr)
+      fail($sformatf(
+           "SINK_WPTR read 0x%08h_%08h after IDLE, then 0x%08h",
+           typed_wptr_high,
+           typed_wptr,
+           axi_wptr
+           ));
+    if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    require_every_hart_traced();
+    add_model_checks(1'b1);
   endtask
 
   // The system-memory sink fills in stop-on-full mode: FULL is set, both
