@@ -74,6 +74,22 @@ reset_fabric_ratio_low_PROGS := $(MEASURED)
 reset_fabric_ratio_low_SET := core_half_ps=1000 fabric_half_ps=2500
 reset_fabric_ratio_high_PROGS := $(MEASURED)
 reset_fabric_ratio_high_SET := core_half_ps=1250 fabric_half_ps=500
+# Core reset alone in traffic, the first APB access after it, and an enable
+# right after it, at the nominal clocks and at both ends of the ratio range
+reset_core_first_access_PROGS := $(MEASURED)
+reset_core_first_access_SET := max_records=6000
+reset_core_first_access_ratio_low_PROGS := $(MEASURED)
+reset_core_first_access_ratio_low_SET := $(reset_core_first_access_SET) core_half_ps=1000 \
+  fabric_half_ps=2500
+reset_core_first_access_ratio_high_PROGS := $(MEASURED)
+reset_core_first_access_ratio_high_SET := $(reset_core_first_access_SET) core_half_ps=1250 \
+  fabric_half_ps=500
+reset_core_enable_PROGS := $(MEASURED)
+reset_core_enable_SET := max_records=6000
+reset_core_enable_ratio_low_PROGS := $(MEASURED)
+reset_core_enable_ratio_low_SET := $(reset_core_enable_SET) core_half_ps=1000 fabric_half_ps=2500
+reset_core_enable_ratio_high_PROGS := $(MEASURED)
+reset_core_enable_ratio_high_SET := $(reset_core_enable_SET) core_half_ps=1250 fabric_half_ps=500
 cfg_while_enabled_PROGS := $(MEASURED)
 sink_backpressure_PROGS := $(MEASURED)
 sink_backpressure_SET := bmap=4

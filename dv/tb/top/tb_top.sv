@@ -2577,6 +2577,329 @@ module tb_top;
     end
   endtask
 
+  // CORE RESET AND THE FIRST ACCESS AFTER IT
+  // A core-domain reset alone in mid-traffic. The APB side reads STATUS and
+  // SINK_WPTR from the first fabric cycle after the core domain has left
+  // reset, a hart is enabled right after it, and the first SYNC of every
+  // hart after the reset is held to the timebase.
+  localparam int RESET_HOLD_CYCLES = 8;  // every presented group decided
+  localparam int RESET_QUIET_FABRIC = 16;  // frames past the FIFOs reach the sink
+  localparam int RESYNC_CORE_CYCLES = 40;  // past the 32 cycles of the restart bound
+  localparam logic [7:0] SYNC_RESTART = 8'h55;
+
+  longint last_core_edge_ps;
+  longint core_left_reset_ps;
+
+  always @(posedge clk_core) last_core_edge_ps = longint'($realtime);
+
+  // Groups in flight at the ingress would be lost without a decision.
+  task automatic assert_core_reset();
+    hold_cores(1'b1);
+    core_cycles(RESET_HOLD_CYCLES);
+    #(1 + $urandom % (2 * core_half_ps));
+    rst_core_n = 1'b0;
+    core_in_reset = 1'b1;
+  endtask
+
+  // rst_core_n rises at a random point between two core edges chosen ahead,
+  // so the domain leaves reset at a known edge, the second after the rise.
+  // The first transfer is set up on the fabric edge before the first fabric
+  // edge after that one, so its access phase is the first fabric cycle after
+  // the reset. The cores present a group in the first core cycle after it.
+  task automatic release_core_reset(input logic [16:0] first_address,
+                                    input logic [16:0] second_address,
+                                    input logic [7:0] running_harts, output logic [31:0] first_data,
+                                    output logic [31:0] second_data);
+    longint core_period = 2 * longint'(core_half_ps);
+    longint fabric_period = 2 * longint'(fabric_half_ps);
+    longint now;
+    longint leave;
+    longint release_at;
+    longint setup_edge;
+    int setup_waits;
+    int unsigned jitter;
+    bit error;
+
+    @(posedge clk_fabric);
+    now   = longint'($realtime);
+    leave = last_core_edge_ps + core_period;
+    while (leave < now + 3 * fabric_period + 2 * core_period || (leave - now) % fabric_period == 0)
+      leave += core_period;
+    jitter = $urandom % 32'(core_period - 1);
+    release_at = leave - 2 * core_period + 1 + longint'(jitter);
+    setup_edge = now + ((leave - now) / fabric_period) * fabric_period;
+    setup_waits = int'((setup_edge - now) / fabric_period) - 1;
+    core_left_reset_ps = leave;
+
+    fork
+      begin
+        #(release_at - now);
+        rst_core_n = 1'b1;
+        core_in_reset = 1'b0;
+        @(posedge clk_core);
+        @(posedge clk_core);
+        if (longint'($realtime) != leave)
+          fail($sformatf("core domain left reset at %0t, planned at %0d", $realtime, leave));
+        for (int h = 0; h < HARTS; h++) begin
+          cores[h].no_bubble_once = 1'b1;
+          cores[h].hold = 1'b0;
+        end
+        @(negedge clk_core);
+        for (int h = 0; h < HARTS; h++)
+        if (running_harts[h] && !cores[h].finished()) expect_admit_cycle[h] = core_cycle + 1;
+      end
+      begin
+        repeat (setup_waits) @(posedge clk_fabric);
+        apb.transfer(1'b0, first_address, '0, 4'h0, first_data, error);
+        if (error) fail($sformatf("APB read 0x%05h refused after the core reset", first_address));
+        if (longint'($realtime) != setup_edge + 2 * fabric_period)
+          fail("first access after the core reset not in the first fabric cycle");
+        apb.transfer(1'b0, second_address, '0, 4'h0, second_data, error);
+        if (error) fail($sformatf("APB read 0x%05h refused after the core reset", second_address));
+      end
+    join
+    note($sformatf(
+         "core reset released at %0d ps, domain out of reset at %0d ps, first access from %0d ps",
+         release_at,
+         leave,
+         setup_edge + fabric_period
+         ));
+  endtask
+
+  // FIRST SYNC AFTER A RESTART
+  // It goes with the first admitted group after the restart that holds a
+  // block. The group's presentation cycle follows from the monitor's
+  // decision latency, and the timebase around it is kept in a ring.
+  localparam int STAMP_RING = 64;
+  localparam int STAMP_CYCLES = 8;  // the Timebase section's bound
+
+  longint unsigned stamp_cycle;
+  logic [63:0] stamp_ring[STAMP_RING];
+  bit block_ring[HARTS][STAMP_RING];
+  longint unsigned stamp_restarts[HARTS];
+  longint unsigned stamp_admits[HARTS];
+  bit stamp_armed[HARTS];
+  longint unsigned stamp_group[HARTS];  // presentation cycle, 0 while unknown
+  bit stamp_ready[HARTS];
+  logic [63:0] stamp_low[HARTS];
+  logic [63:0] stamp_high[HARTS];
+  bit stamp_block;
+  longint unsigned stamp_presented;
+
+  function automatic int ring_slot(longint unsigned cycle);
+    return int'(cycle % 64'(STAMP_RING));
+  endfunction
+
+  always @(posedge clk_core) begin
+    stamp_cycle++;
+    stamp_ring[ring_slot(stamp_cycle)] = time_binary;
+    for (int h = 0; h < HARTS; h++) begin
+      stamp_block = 1'b0;
+      for (int lane = 0; lane < LANES; lane++)
+      if (rt_valid[4*h+lane] === 1'b1 && rt_kind[16*h+4*lane+:4] != 4'(KIND_TRAP))
+        stamp_block = 1'b1;
+      block_ring[h][ring_slot(stamp_cycle)] = stamp_block;
+
+      if (restarts[h] != stamp_restarts[h]) begin
+        stamp_restarts[h] = restarts[h];
+        stamp_armed[h] = 1'b1;
+        stamp_ready[h] = 1'b0;
+        stamp_group[h] = 0;
+      end
+      if (admits[h] != stamp_admits[h]) begin
+        stamp_presented = stamp_cycle - 1 - latency_high[h];
+        stamp_admits[h] = admits[h];
+        if (stamp_armed[h] && block_ring[h][ring_slot(stamp_presented)]) begin
+          stamp_group[h] = stamp_presented;
+          stamp_armed[h] = 1'b0;
+        end
+      end
+      if (stamp_group[h] != 0 && !stamp_ready[h] &&
+          stamp_cycle == stamp_group[h] + 64'(STAMP_CYCLES)) begin
+        stamp_low[h]   = stamp_ring[ring_slot(stamp_group[h]-64'(STAMP_CYCLES))];
+        stamp_high[h]  = stamp_ring[ring_slot(stamp_cycle)];
+        stamp_ready[h] = 1'b1;
+      end
+    end
+  end
+
+  // The last entry-point SYNC of reason restart in each hart's stream must
+  // be its first SYNC after the reset, with its timestamp inside the
+  // timebase values of the 8 core cycles either side of its group.
+  function automatic void check_restart_stamps(logic [7:0] twice);
+    if (wrapped) begin
+      fail("the buffer wrapped, so the SYNCs after the reset cannot be found");
+      return;
+    end
+    for (int h = 0; h < HARTS; h++) begin
+      logic [7:0] stream[$];
+      int entries[$];
+      int found = 0;
+      int offset = -1;
+      int address_bytes = (int'(hart_cfg[h][6:0]) + 7) / 8;
+      int expected = twice[h] ? 2 : 1;
+      logic [63:0] stamp = '0;
+
+      for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+        for (int slot = 0; slot < data_frames; slot++) begin
+          logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+          int frame = base + 16 * slot;
+          if (code == 4'b1000 && image[frame] == 8'h00) continue;
+          if (int'(code[2:0]) != h) continue;
+          if (code[3]) entries.push_back(stream.size());
+          for (int b = 0; b < frame_bytes; b++) stream.push_back(image[frame+b]);
+        end
+      end
+      foreach (entries[i]) begin
+        if (stream[entries[i]] == SYNC_RESTART) begin
+          found++;
+          offset = entries[i];
+        end
+      end
+      if (found != expected) begin
+        fail($sformatf(
+             "hart %0d: %0d entry points with a restart SYNC, expected %0d", h, found, expected));
+        continue;
+      end
+      if (offset + 16 + address_bytes > stream.size()) begin
+        fail($sformatf("hart %0d: the restart SYNC at stream byte %0d is cut", h, offset));
+        continue;
+      end
+      for (int b = 0; b < 8; b++) stamp[8*b+:8] = stream[offset+8+address_bytes+b];
+      if (!stamp_ready[h]) begin
+        fail($sformatf("hart %0d: no admitted group with a block after the restart", h));
+      end else if (latency_low[h] != latency_high[h]) begin
+        fail($sformatf(
+             "hart %0d: decision latency %0d to %0d, so the SYNC's group is unknown",
+             h,
+             latency_low[h],
+             latency_high[h]
+             ));
+      end else if (stamp < stamp_low[h] || stamp > stamp_high[h]) begin
+        fail($sformatf(
+             "hart %0d: restart SYNC timestamp 0x%016h outside 0x%016h to 0x%016h of its group at cycle %0d",
+             h,
+             stamp,
+             stamp_low[h],
+             stamp_high[h],
+             stamp_group[h]
+             ));
+      end else begin
+        note($sformatf(
+             "hart %0d: restart SYNC timestamp 0x%016h within 0x%016h to 0x%016h of its group at cycle %0d",
+             h,
+             stamp,
+             stamp_low[h],
+             stamp_high[h],
+             stamp_group[h]
+             ));
+      end
+    end
+  endfunction
+
+  // The session is flushed while the core domain is in reset, so nothing is
+  // left in the block. IDLE must read 1 and SINK_WPTR must hold from the
+  // first fabric cycle after the reset until past the restart bound. A new
+  // session then starts at once, with SINK_WPTR at 0, and is checked whole.
+  task automatic test_reset_core_first_access();
+    logic [31:0] flushed_wptr;
+    logic [31:0] status;
+    logic [31:0] now_wptr;
+    int reads = 0;
+    bit idle;
+
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+    core_cycles(rng.between(600, 1200));
+
+    assert_core_reset();
+    core_cycles(rng.between(3, 20));
+    apb.check(REG_CTRL, CTRL_EN, CTRL_EN);
+    apb.write(REG_CTRL, CTRL_FLUSH);
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    apb.check(REG_CTRL, 32'h0, CTRL_FLUSH | CTRL_EN);
+    fabric_cycles(RESET_QUIET_FABRIC);
+    apb.read(REG_SINK_WPTR_LO, flushed_wptr);
+    apb.check(REG_STATUS, STATUS_IDLE, STATUS_IDLE);
+
+    // Logs of the flushed session stay behind.
+    session++;
+    core_cycles(2);
+
+    release_core_reset(REG_STATUS, REG_SINK_WPTR_LO, 8'h00, status, now_wptr);
+    if (!status[0]) fail("IDLE 0 in the first fabric cycle after the core reset");
+    if (now_wptr != flushed_wptr)
+      fail($sformatf("SINK_WPTR 0x%05h after the core reset, 0x%05h before", now_wptr, flushed_wptr
+           ));
+    while (longint'($realtime) < core_left_reset_ps + RESYNC_CORE_CYCLES * 2 * longint'(core_half_ps)) begin
+      apb.read(reads % 4 == 3 ? REG_SINK_WPTR_LO : REG_STATUS, status);
+      if (reads % 4 == 3 && status != flushed_wptr)
+        fail($sformatf("SINK_WPTR 0x%05h after the core reset, 0x%05h before", status, flushed_wptr
+             ));
+      if (reads % 4 != 3 && !status[0]) fail("IDLE 0 after the core reset with nothing to trace");
+      reads++;
+    end
+    note($sformatf("%0d reads after the core reset, SINK_WPTR 0x%05h", reads + 2, flushed_wptr));
+
+    // HART_EN kept its value through the reset, so EN starts every hart.
+    case_session(8'hff);
+    apb.write(REG_CTRL, CTRL_EN | CTRL_WRAP);
+    apb.check(REG_SINK_WPTR_LO, 32'h0);
+    apb.check(REG_HART_EN, 32'hff);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_sink();
+    require_every_hart_traced();
+    check_restart_stamps(8'h00);
+    add_model_checks(1'b1);
+  endtask
+
+  // Harts 0 to 3 trace through a core reset, and harts 4 to 7 are enabled
+  // by a HART_EN write right after it. SINK_WPTR must hold from the reset
+  // to the first fabric cycle after it, and IDLE may read either value,
+  // because the open segment of the session can hold frames.
+  task automatic test_reset_core_enable();
+    logic [31:0] reset_wptr;
+    logic [31:0] status;
+    logic [31:0] now_wptr;
+
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'h0f);
+    hold_cores(1'b0);
+    core_cycles(rng.between(600, 1200));
+
+    assert_core_reset();
+    core_cycles(rng.between(3, 20));
+    fabric_cycles(RESET_QUIET_FABRIC);
+    apb.check(REG_CTRL, CTRL_EN, CTRL_EN);
+    apb.check(REG_HART_EN, 32'h0f);
+    apb.read(REG_SINK_WPTR_LO, reset_wptr);
+
+    release_core_reset(REG_SINK_WPTR_LO, REG_STATUS, 8'h0f, now_wptr, status);
+    apb.write(REG_HART_EN, 32'hff);
+    case_session(8'hf0);
+    if (now_wptr != reset_wptr)
+      fail($sformatf("SINK_WPTR 0x%05h after the core reset, 0x%05h during it", now_wptr, reset_wptr
+           ));
+    note($sformatf("after the core reset: SINK_WPTR 0x%05h, STATUS 0x%08h", now_wptr, status));
+
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_sink();
+    require_every_hart_traced();
+    check_restart_stamps(8'h0f);
+    add_model_checks(1'b1, 1'b1);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -2649,6 +2972,11 @@ module tb_top;
       "reset_core", "reset_core_ratio_low", "reset_core_ratio_high": test_reset_core();
       "reset_fabric", "reset_fabric_ratio_low", "reset_fabric_ratio_high": test_reset_fabric();
       "reset_fabric_trace": test_reset_fabric_trace();
+      "reset_core_first_access", "reset_core_first_access_ratio_low",
+          "reset_core_first_access_ratio_high":
+      test_reset_core_first_access();
+      "reset_core_enable", "reset_core_enable_ratio_low", "reset_core_enable_ratio_high":
+      test_reset_core_enable();
       "cfg_while_enabled": test_cfg_while_enabled();
       "sink_backpressure": test_backpressure(6000, 8);
       "overflow_in_sync", "overflow_open_map": begin
