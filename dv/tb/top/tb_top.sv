@@ -2798,9 +2798,10 @@ module tb_top;
   endfunction
 
   // The session is flushed while the core domain is in reset, so nothing is
-  // left in the block. IDLE must read 1 and SINK_WPTR must hold from the
-  // first fabric cycle after the reset until past the restart bound. A new
-  // session then starts at once, with SINK_WPTR at 0, and is checked whole.
+  // left in the block. IDLE must read 1, SINK_WPTR must hold and HART_CFG
+  // writes must be taken from the first fabric cycle after the reset until
+  // past the restart bound. A new session then starts at once, with
+  // SINK_WPTR at 0, and is checked whole.
   task automatic test_reset_core_first_access();
     logic [31:0] flushed_wptr;
     logic [31:0] status;
@@ -2834,15 +2835,26 @@ module tb_top;
     if (now_wptr != flushed_wptr)
       fail($sformatf("SINK_WPTR 0x%05h after the core reset, 0x%05h before", now_wptr, flushed_wptr
            ));
+
+    // Every hart has drained, so its configuration is open as well.
     while (longint'($realtime) < core_left_reset_ps + RESYNC_CORE_CYCLES * 2 * longint'(core_half_ps)) begin
-      apb.read(reads % 4 == 3 ? REG_SINK_WPTR_LO : REG_STATUS, status);
-      if (reads % 4 == 3 && status != flushed_wptr)
-        fail($sformatf("SINK_WPTR 0x%05h after the core reset, 0x%05h before", status, flushed_wptr
-             ));
-      if (reads % 4 != 3 && !status[0]) fail("IDLE 0 after the core reset with nothing to trace");
+      case (reads % 4)
+        1: apb.write(REG_HART_CFG + 17'(4 * ((reads / 4) % HARTS)), hart_cfg[(reads/4)%HARTS]);
+        3: begin
+          apb.read(REG_SINK_WPTR_LO, now_wptr);
+          if (now_wptr != flushed_wptr)
+            fail($sformatf(
+                 "SINK_WPTR 0x%05h after the core reset, 0x%05h before", now_wptr, flushed_wptr));
+        end
+        default: begin
+          apb.read(REG_STATUS, status);
+          if (!status[0]) fail("IDLE 0 after the core reset with nothing to trace");
+        end
+      endcase
       reads++;
     end
-    note($sformatf("%0d reads after the core reset, SINK_WPTR 0x%05h", reads + 2, flushed_wptr));
+    note($sformatf("%0d transfers after the core reset, SINK_WPTR 0x%05h", reads + 2, flushed_wptr
+         ));
 
     // HART_EN kept its value through the reset, so EN starts every hart.
     case_session(8'hff);
