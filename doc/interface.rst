@@ -692,9 +692,11 @@ the lag bound of OVF_COUNT.
 * The FIFO delivers every hart's words in order, none lost or repeated,
   and a reset of either side loses only data that the specification lets
   it lose (see Resets).
-* The converted timebase moves up by at most one count a core cycle and is
-  always a value that ``time_gray`` held at one of the last 5 ``clk_core``
-  edges. The timebase proof runs at a width of 8 bits. Its logic is the
+* While ``time_gray`` keeps the tick rule, the converted timebase moves up
+  by at most one count a core cycle and is always a value that
+  ``time_gray`` held at one of the last 5 ``clk_core`` edges. Across a
+  stop of ``clk_core`` the count can jump, which the timestamp rule of the
+  Timebase section allows. The timebase proof runs at a width of 8 bits. Its logic is the
   same at every width (each bit of the synchronizer is sampled alone, and
   the conversion is a chain of exclusive ORs split in two halves), and the
   small width makes the count wrap, across both halves, within the proof.
