@@ -164,3 +164,14 @@ $(eval $(call miter_proof,m053,M053,formal/eqy/sbt_backend_m053.sby,formal/eqy/s
 $(eval $(call miter_proof,m066,M066,formal/eqy/sbt_sync_m066.sby,formal/eqy/sbt_sync_m066_miter.sv formal/eqy/sbt_sync_view.sv,rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v,sbt_sync))
 
 FORMAL_TARGETS += formal-miter-m040 formal-miter-m053 formal-miter-m066
+
+# RESET HANDSHAKE ROWS
+# M094 restarts the bridge's hold count at all ones when the peer's seen
+# flag is sampled high, so the count wraps to zero on its next step. It is
+# not equivalent. The lag task proves that the gate never comes up before
+# gold, that the two match while the peer's flag stays low from reset, and
+# that otherwise the gate comes up exactly one cycle after gold unless the
+# flag rises again in between. The difference task covers that case.
+$(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eqy/sbt_bridge_m094_miter.sv,rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_sync_cell.v,sbt_reset_bridge))
+
+FORMAL_TARGETS += formal-miter-m094-lag
