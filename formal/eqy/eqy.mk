@@ -175,3 +175,10 @@ FORMAL_TARGETS += formal-miter-m040 formal-miter-m053 formal-miter-m066
 $(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eqy/sbt_bridge_m094_miter.sv,rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_sync_cell.v,sbt_reset_bridge))
 
 FORMAL_TARGETS += formal-miter-m094-lag
+
+# M074 drops the reset of the back end's idle flop. The unit miter removes
+# the queues and the back end, which see the same inputs in both copies,
+# and shows that back_idle differs only while the core reset lasts and in
+# the first cycle after it. The FIFO lemma shows that the FIFO's outputs
+# and state do not depend on enc_idle or back_idle in those cycles.
+$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
