@@ -182,3 +182,31 @@ FORMAL_TARGETS += formal-miter-m094-lag
 # the first cycle after it. The FIFO lemma shows that the FIFO's outputs
 # and state do not depend on enc_idle or back_idle in those cycles.
 $(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+
+# FIFO RESET LEMMA
+# Two copies of the unchanged FIFO from one reset, whose write valid, data,
+# entry flag and back-end idle may differ while the core reset lasts and
+# until the first core edge after it. The outputs, the macro's write inputs
+# and every flop but the registered idle match at every step, so the FIFO
+# ignores those inputs there. The encoder idle is shared.
+FORMAL_LEMMA_FIFO_DIR := $(FORMAL_EQY_DIR)/lemma-fifo-reset
+FORMAL_LEMMA_FIFO_SRC := formal/eqy/sbt_fifo_reset_lemma.sby formal/eqy/sbt_fifo_reset_lemma.sv \
+  formal/eqy/fakeregfile_lemma.v formal/common/sbt_clock_enable_map.v \
+  formal/common/sbt_sync_cell_meta.v rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v \
+  rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v rtl/include/sbt_defs.vh \
+  rtl/include/sbt_fab_defs.vh
+
+.PHONY: formal-lemma-fifo-reset
+
+formal-lemma-fifo-reset: $(FORMAL_LEMMA_FIFO_SRC)
+	@rm -rf $(FORMAL_LEMMA_FIFO_DIR)
+	@mkdir -p $(FORMAL_LEMMA_FIFO_DIR)
+	@cp $(FORMAL_LEMMA_FIFO_SRC) $(FORMAL_LEMMA_FIFO_DIR)/
+	@start=$$(date +%s); \
+	cd $(FORMAL_LEMMA_FIFO_DIR) && sby -j 1 -f sbt_fifo_reset_lemma.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-lemma-fifo-reset: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-lemma-fifo-reset
