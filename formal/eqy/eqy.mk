@@ -210,3 +210,9 @@ formal-lemma-fifo-reset: $(FORMAL_LEMMA_FIFO_SRC)
 	exit $$status
 
 FORMAL_TARGETS += formal-lemma-fifo-reset
+
+# M085 starts the timebase's upper half at all ones. The state task proves
+# that time_count differs from gold only in the cycle after the first core
+# edge out of reset and that every flop matches from the second edge on.
+# The difference task covers that cycle.
+$(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
