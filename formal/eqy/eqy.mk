@@ -188,7 +188,9 @@ $(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/
 # entry flag and back-end idle may differ while the core reset lasts and
 # until the first core edge after it. The outputs, the macro's write inputs
 # and every flop but the registered idle match at every step, so the FIFO
-# ignores those inputs there. The encoder idle is shared.
+# ignores those inputs there. The encoder idle is shared. The lemma also
+# proves that hart_enable is low and fifo_free zero for the first 3 core
+# edges out of reset, and fabric_reset high until the second.
 FORMAL_LEMMA_FIFO_DIR := $(FORMAL_EQY_DIR)/lemma-fifo-reset
 FORMAL_LEMMA_FIFO_SRC := formal/eqy/sbt_fifo_reset_lemma.sby formal/eqy/sbt_fifo_reset_lemma.sv \
   formal/eqy/fakeregfile_lemma.v formal/common/sbt_clock_enable_map.v \

@@ -196,11 +196,22 @@ module sbt_fifo_reset_lemma (
   end
 
   // THE WRITE SIDE STAYS DOWN
-  // The write bridge needs more than 3 core edges out of reset to come up.
+  // The write bridge needs more than 3 core edges out of reset to come up,
+  // so the encoder sees its enable low and no free space until then. The
+  // fabric reset to the encoder stays high until the second core edge.
   always @(*) begin
     if (core_edges != 2'd3) begin
       assert (!u_copy_a.u_wr_bridge.bridge_up);
       assert (u_copy_a.u_wr_bridge.hold_count <= {2'd0, core_edges});
+      assert (!a_hart_enable);
+      assert (a_fifo_free == 8'd0);
+    end
+    if (core_edges == 2'd0) begin
+      assert (!u_copy_a.u_wr_bridge.u_sync.sync_meta[0]);
+    end
+    if (core_edges == 2'd0 || core_edges == 2'd1) begin
+      assert (!u_copy_a.u_wr_bridge.u_sync.sync_out[0]);
+      assert (a_fabric_reset);
     end
   end
 
