@@ -179,8 +179,9 @@ FORMAL_TARGETS += formal-miter-m094-lag
 # M074 drops the reset of the back end's idle flop. The unit miter removes
 # the queues and the back end, which see the same inputs in both copies,
 # and shows that back_idle differs only while the core reset lasts and in
-# the first cycle after it. The FIFO lemma shows that the FIFO's outputs
-# and state do not depend on enc_idle or back_idle in those cycles.
+# the first cycle after it. The FIFO reset lemma below shows that the FIFO
+# ignores back_idle there. The same difference reaches the FIFO through
+# enc_idle, which the lemma does not cover, so the row is not proved.
 $(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
 
 # FIFO RESET LEMMA
@@ -189,8 +190,8 @@ $(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/
 # until the first core edge after it. The outputs, the macro's write inputs
 # and every flop but the registered idle match at every step, so the FIFO
 # ignores those inputs there. The encoder idle is shared. The lemma also
-# proves that hart_enable is low and fifo_free zero for the first 3 core
-# edges out of reset, and fabric_reset high until the second.
+# proves that hart_enable is low and fifo_free zero until the third core
+# edge out of reset, and fabric_reset high until the second.
 FORMAL_LEMMA_FIFO_DIR := $(FORMAL_EQY_DIR)/lemma-fifo-reset
 FORMAL_LEMMA_FIFO_SRC := formal/eqy/sbt_fifo_reset_lemma.sby formal/eqy/sbt_fifo_reset_lemma.sv \
   formal/eqy/fakeregfile_lemma.v formal/common/sbt_clock_enable_map.v \
@@ -218,3 +219,5 @@ FORMAL_TARGETS += formal-lemma-fifo-reset
 # edge out of reset and that every flop matches from the second edge on.
 # The difference task covers that cycle.
 $(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
+
+FORMAL_TARGETS += formal-miter-m074 formal-miter-m085-unit
