@@ -164,3 +164,60 @@ $(eval $(call miter_proof,m053,M053,formal/eqy/sbt_backend_m053.sby,formal/eqy/s
 $(eval $(call miter_proof,m066,M066,formal/eqy/sbt_sync_m066.sby,formal/eqy/sbt_sync_m066_miter.sv formal/eqy/sbt_sync_view.sv,rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v,sbt_sync))
 
 FORMAL_TARGETS += formal-miter-m040 formal-miter-m053 formal-miter-m066
+
+# RESET HANDSHAKE ROWS
+# M094 restarts the bridge's hold count at all ones when the peer's seen
+# flag is sampled high, so the count wraps to zero on its next step. It is
+# not equivalent. The lag task proves that the gate never comes up before
+# gold, that the two match while the peer's flag stays low from reset, and
+# that otherwise the gate comes up exactly one cycle after gold unless the
+# flag rises again in between. The difference task covers that case.
+$(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eqy/sbt_bridge_m094_miter.sv,rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_sync_cell.v,sbt_reset_bridge))
+
+FORMAL_TARGETS += formal-miter-m094-lag
+
+# M074 drops the reset of the back end's idle flop. The unit miter removes
+# the queues and the back end, which see the same inputs in both copies,
+# and shows that back_idle differs only while the core reset lasts and in
+# the first cycle after it. The FIFO reset lemma below shows that the FIFO
+# ignores back_idle there. The same difference reaches the FIFO through
+# enc_idle, which the lemma does not cover, so the row is not proved.
+$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+
+# FIFO RESET LEMMA
+# Two copies of the unchanged FIFO from one reset, whose write valid, data,
+# entry flag and back-end idle may differ while the core reset lasts and
+# until the first core edge after it. The outputs, the macro's write inputs
+# and every flop but the registered idle match at every step, so the FIFO
+# ignores those inputs there. The encoder idle is shared. The lemma also
+# proves that hart_enable is low and fifo_free zero until the third core
+# edge out of reset, and fabric_reset high until the second.
+FORMAL_LEMMA_FIFO_DIR := $(FORMAL_EQY_DIR)/lemma-fifo-reset
+FORMAL_LEMMA_FIFO_SRC := formal/eqy/sbt_fifo_reset_lemma.sby formal/eqy/sbt_fifo_reset_lemma.sv \
+  formal/eqy/fakeregfile_lemma.v formal/common/sbt_clock_enable_map.v \
+  formal/common/sbt_sync_cell_meta.v rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v \
+  rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v rtl/include/sbt_defs.vh \
+  rtl/include/sbt_fab_defs.vh
+
+.PHONY: formal-lemma-fifo-reset
+
+formal-lemma-fifo-reset: $(FORMAL_LEMMA_FIFO_SRC)
+	@rm -rf $(FORMAL_LEMMA_FIFO_DIR)
+	@mkdir -p $(FORMAL_LEMMA_FIFO_DIR)
+	@cp $(FORMAL_LEMMA_FIFO_SRC) $(FORMAL_LEMMA_FIFO_DIR)/
+	@start=$$(date +%s); \
+	cd $(FORMAL_LEMMA_FIFO_DIR) && sby -j 1 -f sbt_fifo_reset_lemma.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-lemma-fifo-reset: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-lemma-fifo-reset
+
+# M085 starts the timebase's upper half at all ones. The state task proves
+# that time_count differs from gold only in the cycle after the first core
+# edge out of reset and that every flop matches from the second edge on.
+# The difference task covers that cycle.
+$(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
+
+FORMAL_TARGETS += formal-miter-m074 formal-miter-m085-unit
