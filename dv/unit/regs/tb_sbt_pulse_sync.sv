@@ -6,11 +6,13 @@ module tb_sbt_pulse_sync;
   localparam realtime CORE_PERIOD = 1.667;
   localparam int BOUND_CYCLES = 8;  // fabric cycles from a high trigger to the status bit
   localparam int CARRY_AFTER = 20;  // core cycles after a fabric reset before triggers count
+  localparam int DROP_LAST = 10;  // last core edge after a fabric reset that never carries
+  localparam int CARRY_FIRST = 19;  // first core edge after a fabric reset that always carries
 
   // DUT SIGNALS
   logic             clk_src = 1'b0;
   logic             rst_src_n = 1'b0;
-  logic [WIDTH-1:0] pulse_src = '0;
+  logic [WIDTH-1:0] pulse_src;
   logic             clk_dst = 1'b0;
   logic             rst_dst_n = 1'b0;
   logic [WIDTH-1:0] pulse_dst;
@@ -44,6 +46,10 @@ module tb_sbt_pulse_sync;
   int unsigned burst_left[WIDTH];
   bit quiet = 1'b1;
   logic [WIDTH-1:0] forced = '0;  // directed high cycles
+  logic [WIDTH-1:0] random_src = '0;
+  logic [WIDTH-1:0] window_src = '0;  // pulses placed on one core edge
+
+  assign pulse_src = random_src | window_src;
   int unsigned steps = 0;
 
   always @(posedge clk_src) begin
@@ -60,7 +66,7 @@ module tb_sbt_pulse_sync;
           if ($urandom_range(0, 15) == 0) burst_left[b] = $urandom_range(1, 13);
         end
       end
-      pulse_src[b] <= high | (forced[b] & rst_src_n);
+      random_src[b] <= high | (forced[b] & rst_src_n);
     end
   end
 
@@ -76,6 +82,7 @@ module tb_sbt_pulse_sync;
   int unsigned errors = 0;
   int unsigned out_pulses = 0;
   real worst_latency = 0.0;  // fabric cycles, single high cycles only
+  realtime first_out = 0.0;  // first output pulse since the last clear
 
   function automatic void fail(string message);
     errors++;
@@ -96,6 +103,7 @@ module tb_sbt_pulse_sync;
   always @(posedge clk_dst) begin
     for (int b = 0; b < WIDTH; b++) begin
       if (pulse_dst[b] && rst_dst_n) begin
+        if (first_out == 0.0) first_out = $realtime;
         out_pulses++;
         if (checking && last_step[b] < $realtime - BOUND_CYCLES * dst_period - CORE_PERIOD)
           fail($sformatf("bit %0d pulses with no trigger before it", b));
@@ -221,6 +229,96 @@ module tb_sbt_pulse_sync;
     checking = 1'b1;
   endtask
 
+  // One trigger on a chosen core edge after a fabric reset. Edge 1 is the
+  // first rising edge of clk_core after the fabric domain leaves reset, and
+  // edge 0 stands for a pulse while it is still in reset. Up to DROP_LAST
+  // the pulse must be lost and from CARRY_FIRST on it must be carried in
+  // time. Edges between are logged only. Half of the trials also reset the
+  // core domain with the fabric and release it on a random edge before the
+  // pulse, at the latest on the edge before it.
+  string window_carried[$];  // edge and ratio of each carried pulse in the open window
+
+  task automatic fabric_reset_window(int unsigned pulse_edge, bit core_reset);
+    int pulses_before;
+    int unsigned bit_index;
+    int unsigned core_edges;
+    realtime pulse_time;
+    settle();
+    bit_index = $urandom_range(0, WIDTH - 1);
+    #($urandom_range(1, 4000) * 1ps);
+    rst_dst_n = 1'b0;
+    checking  = 1'b0;
+    if (core_reset) begin
+      #($urandom_range(0, 1000) * 1ps);
+      rst_src_n = 1'b0;
+    end
+    repeat ($urandom_range(1, 12)) @(posedge clk_dst);
+    if (pulse_edge == 0) begin
+      if (core_reset) begin
+        @(posedge clk_src);
+        #0.05;
+        rst_src_n = 1'b1;
+      end
+      @(posedge clk_src);
+      #0.05;
+      window_src[bit_index] = 1'b1;
+      pulse_time = $realtime;
+      @(posedge clk_src);
+      #0.05;
+      window_src[bit_index] = 1'b0;
+    end
+    repeat (2) @(posedge clk_src);
+    @(posedge clk_dst);
+    #0.05;
+    forget();
+    pulses_before = out_pulses;
+    first_out = 0.0;
+    rst_dst_n = 1'b1;
+
+    if (pulse_edge != 0) begin
+      core_edges = 1;
+      for (int edge_index = 1; edge_index < pulse_edge; edge_index++) begin
+        @(posedge clk_src);
+        #0.05;
+        if (core_reset && !rst_src_n && $urandom_range(0, pulse_edge - edge_index - 1) == 0)
+          rst_src_n = 1'b1;
+      end
+      window_src[bit_index] = 1'b1;
+      @(posedge clk_src);
+      pulse_time = $realtime;
+      #0.05;
+      window_src[bit_index] = 1'b0;
+    end
+
+    repeat (CARRY_FIRST + 8) @(posedge clk_src);
+    settle();
+    if (pulse_edge <= DROP_LAST && out_pulses != pulses_before) begin
+      fail($sformatf(
+           "trigger on core edge %0d after a fabric reset gave %0d pulses",
+           pulse_edge,
+           out_pulses - pulses_before
+           ));
+    end else if (pulse_edge >= CARRY_FIRST && out_pulses != pulses_before + 1) begin
+      fail($sformatf(
+           "trigger on core edge %0d after a fabric reset gave %0d pulses",
+           pulse_edge,
+           out_pulses - pulses_before
+           ));
+    end else if (pulse_edge >= CARRY_FIRST &&
+                 first_out - (pulse_time - CORE_PERIOD) > BOUND_CYCLES * dst_period) begin
+      fail($sformatf(
+           "trigger on core edge %0d after a fabric reset took %0.2f fabric cycles",
+           pulse_edge,
+           (first_out - (pulse_time - CORE_PERIOD)) / dst_period
+           ));
+    end else if (pulse_edge > DROP_LAST && pulse_edge < CARRY_FIRST &&
+                 out_pulses != pulses_before) begin
+      window_carried.push_back($sformatf("%0d at %0.3f", pulse_edge, CORE_PERIOD / dst_period));
+    end
+    forget();
+    checking = 1'b1;
+  endtask
+
   initial begin
     int unsigned seed;
     seed = 1;
@@ -255,6 +353,12 @@ module tb_sbt_pulse_sync;
       destination_reset(1'b1);
       run(300, 20);
       settle();
+      for (int pulse_edge = 0; pulse_edge <= CARRY_AFTER + 4; pulse_edge++) begin
+        fabric_reset_window(pulse_edge, pulse_edge != 1 && $urandom_range(0, 1) == 1);
+        if (pulse_edge % 8 == 7) source_reset();
+      end
+      run(300, 20);
+      settle();
     end
     repeat (6) begin
       set_ratio(0.4 + 2.1 * $urandom_range(0, 1000) / 1000.0);
@@ -266,6 +370,8 @@ module tb_sbt_pulse_sync;
 
     $display("high cycles %0d, output pulses %0d, worst latency %0.2f fabric cycles", steps,
              out_pulses, worst_latency);
+    $display("carried between core edges %0d and %0d after a fabric reset: %p", DROP_LAST + 1,
+             CARRY_FIRST - 1, window_carried);
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);
