@@ -188,7 +188,7 @@ module tb_sbt_pulse_sync;
       @(posedge clk_src);
       #0.1;
       repeat (offset) @(posedge clk_dst);
-      #($urandom_range(0, 1000) * 1ps);
+      #($urandom_range(1, 1000) * 1ps);
       rst_src_n = 1'b0;
       repeat ($urandom_range(1, 24)) @(posedge clk_src);
       #0.05;
@@ -233,15 +233,14 @@ module tb_sbt_pulse_sync;
   // first rising edge of clk_core after the fabric domain leaves reset, and
   // edge 0 stands for a pulse while it is still in reset. Up to DROP_LAST
   // the pulse must be lost and from CARRY_FIRST on it must be carried in
-  // time. Edges between are logged only. Half of the trials also reset the
-  // core domain with the fabric and release it on a random edge before the
-  // pulse, at the latest on the edge before it.
+  // time. Edges between are logged only. About half of the trials also
+  // reset the core domain with the fabric and release it on a random edge
+  // before the pulse, at the latest on the edge before it.
   string window_carried[$];  // edge and ratio of each carried pulse in the open window
 
   task automatic fabric_reset_window(int unsigned pulse_edge, bit core_reset);
     int pulses_before;
     int unsigned bit_index;
-    int unsigned core_edges;
     realtime pulse_time;
     settle();
     bit_index = $urandom_range(0, WIDTH - 1);
@@ -249,7 +248,7 @@ module tb_sbt_pulse_sync;
     rst_dst_n = 1'b0;
     checking  = 1'b0;
     if (core_reset) begin
-      #($urandom_range(0, 1000) * 1ps);
+      #($urandom_range(1, 1000) * 1ps);
       rst_src_n = 1'b0;
     end
     repeat ($urandom_range(1, 12)) @(posedge clk_dst);
@@ -262,7 +261,6 @@ module tb_sbt_pulse_sync;
       @(posedge clk_src);
       #0.05;
       window_src[bit_index] = 1'b1;
-      pulse_time = $realtime;
       @(posedge clk_src);
       #0.05;
       window_src[bit_index] = 1'b0;
@@ -276,7 +274,6 @@ module tb_sbt_pulse_sync;
     rst_dst_n = 1'b1;
 
     if (pulse_edge != 0) begin
-      core_edges = 1;
       for (int edge_index = 1; edge_index < pulse_edge; edge_index++) begin
         @(posedge clk_src);
         #0.05;
