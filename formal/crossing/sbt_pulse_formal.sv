@@ -7,7 +7,8 @@ module sbt_pulse_formal (
     input wire env_mark
 );
 
-  localparam CARRY_AFTER = 5'd20;  // core cycles after a fabric reset before pulses are carried
+  localparam CARRY_AFTER = 5'd18;  // core edges after a fabric reset that can still drop a pulse
+  localparam DROP_LAST = 5'd10;  // last core edge after a fabric reset that never carries
   localparam [3:0] DELIVERY = 4'd5;  // fabric cycles from a pulse to its output
   localparam [2:0] OWED_CAP = 3'd7;
 
@@ -98,7 +99,10 @@ module sbt_pulse_formal (
     end
   end
 
+  // The counter holds the number of the core edge before this step, so a
+  // pulse on edge k sees k - 1.
   wire carried = rst_fabric_n && core_since_fabric_reset == CARRY_AFTER;
+  wire counted = rst_fabric_n && core_since_fabric_reset >= DROP_LAST;
 
 `ifdef SPACED
   // Pulses come at least SPACING core cycles apart, and none in the first
@@ -127,16 +131,18 @@ module sbt_pulse_formal (
 `endif
 
   // PULSES OWED
-  // Pulses since the last fabric reset less pulses delivered. The count
-  // stops at OWED_CAP, which only ever lowers it.
+  // Pulses after core edge DROP_LAST since the last fabric reset, less
+  // pulses delivered. Earlier pulses are not counted, so an output that
+  // only they could explain fails the proof. The count stops at OWED_CAP,
+  // which only ever lowers it.
   reg [2:0] owed = 3'd0;
 
   always @(posedge step_clock) begin
     if (!rst_fabric_n) begin
       owed <= 3'd0;
-    end else if (pulse_step && !pulse_out) begin
+    end else if (pulse_step && counted && !pulse_out) begin
       if (owed != OWED_CAP) owed <= owed + 1'b1;
-    end else if (!pulse_step && pulse_out) begin
+    end else if (!(pulse_step && counted) && pulse_out) begin
       owed <= owed - 1'b1;
     end
   end
@@ -163,8 +169,9 @@ module sbt_pulse_formal (
 
   // PROPERTIES
   always @(*) begin
-    // Nothing comes out that did not go in, so a reset of either side
-    // raises no pulse and no pulse is repeated.
+    // Nothing comes out that did not go in after the hold, so a reset of
+    // either side raises no pulse, no pulse is repeated and no pulse on the
+    // first DROP_LAST core edges after a fabric reset is carried.
     if (pulse_out) assert (owed != 3'd0);
 
     // Every carried pulse comes out in time.
