@@ -412,10 +412,23 @@ write can set the bit again after it. TRIG_STATUS is cleared by a fabric
 reset and kept through a core reset.
 
 A core reset does not touch the trigger crossing, so a pulse just before
-a core reset still sets its bit within the 8 cycles. A pulse while the
-fabric domain is in reset, or within 20 ``clk_core`` cycles after it has
-left reset, can be lost. No hart is enabled that early after a fabric
-reset, because the reset disables every hart.
+a core reset still sets its bit within the 8 cycles.
+
+After a fabric reset the crossing carries nothing for a number of
+``clk_core`` cycles. We number the rising edges of ``clk_core`` that
+sample ``trigger[h]`` from the ``clk_fabric`` edge at which the fabric
+domain leaves reset, and edge 1 is the first one after it.
+
+* A pulse sampled while the fabric domain is in reset, or at edges 1 to
+  10, never sets its bit.
+* A pulse sampled at edge 19 or later sets its bit within the 8 cycles.
+* A pulse sampled at edges 11 to 18 may or may not set its bit. The
+  outcome depends on the clock ratio and phase and on the cycle in which
+  the synchronizers resolve, so a test must accept either.
+
+Core resets before or during this window change none of it. No hart is
+enabled that early after a fabric reset, because the reset disables every
+hart.
 
 Overflow and stall
 ------------------
@@ -700,11 +713,15 @@ the lag bound of OVF_COUNT.
   small width makes the count wrap, across both halves, within the proof.
 * An output pulse of the trigger crossing always has its own earlier
   trigger pulse since the last fabric reset, so neither reset raises one
-  and none is repeated. Every trigger pulse more than 20 core cycles after
-  a fabric reset gives an output pulse within 5 ``clk_fabric`` cycles,
-  across any number of core resets. Pulses closer than 5 core cycles can
-  share one output pulse, which sets the same TRIG_STATUS bit, and pulses
-  at least 5 core cycles apart give one output pulse each (4 is refuted).
+  and none is repeated. A trigger pulse sampled at core edges 1 to 10
+  after the fabric domain leaves reset gives no output pulse, and one
+  sampled at edge 19 or later gives an output pulse within 5
+  ``clk_fabric`` cycles, across any number of core resets (edges counted
+  as in Trigger). The testbench assertions do not check the loss on edges
+  1 to 10, and the crossing's unit bench tests it at every edge instead.
+  Pulses closer than 5 core cycles can share one output pulse, which sets
+  the same TRIG_STATUS bit, and pulses at least 5 core cycles apart give
+  one output pulse each (4 is refuted).
 * Every value that OVF_COUNT takes is one that the encoder's count held
   within the last 5 ``clk_fabric`` cycles, never a mix of two, and between
   two loads with both halves up it never goes down. Once both halves have
