@@ -7,8 +7,12 @@ module sbt_pulse_formal (
     input wire env_mark
 );
 
+  // The source half's reset synchronizer samples a constant, so the proof
+  // never releases it a cycle late as silicon can. CARRY_AFTER is one edge
+  // above the 17 that passes here to allow for that, and a late release
+  // only delays the loss that DROP_LAST bounds.
   localparam CARRY_AFTER = 5'd18;  // core edges after a fabric reset that can still drop a pulse
-  localparam DROP_LAST = 5'd10;  // last core edge after a fabric reset that never carries
+  localparam DROP_LAST = 5'd11;  // last core edge after a fabric reset that never carries
   localparam [3:0] DELIVERY = 4'd5;  // fabric cycles from a pulse to its output
   localparam [2:0] OWED_CAP = 3'd7;
 
