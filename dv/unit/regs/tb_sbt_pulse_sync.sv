@@ -6,7 +6,7 @@ module tb_sbt_pulse_sync;
   localparam realtime CORE_PERIOD = 1.667;
   localparam int BOUND_CYCLES = 8;  // fabric cycles from a high trigger to the status bit
   localparam int CARRY_AFTER = 20;  // core cycles after a fabric reset before triggers count
-  localparam int DROP_LAST = 10;  // last core edge after a fabric reset that never carries
+  localparam int DROP_LAST = 11;  // last core edge after a fabric reset that never carries
   localparam int CARRY_FIRST = 19;  // first core edge after a fabric reset that always carries
 
   // DUT SIGNALS
