@@ -420,9 +420,9 @@ sample ``trigger[h]`` from the ``clk_fabric`` edge at which the fabric
 domain leaves reset, and edge 1 is the first one after it.
 
 * A pulse sampled while the fabric domain is in reset, or at edges 1 to
-  10, never sets its bit.
+  11, never sets its bit.
 * A pulse sampled at edge 19 or later sets its bit within the 8 cycles.
-* A pulse sampled at edges 11 to 18 may or may not set its bit. The
+* A pulse sampled at edges 12 to 18 may or may not set its bit. The
   outcome depends on the clock ratio and phase and on the cycle in which
   the synchronizers resolve, so a test must accept either.
 
@@ -713,12 +713,17 @@ the lag bound of OVF_COUNT.
   small width makes the count wrap, across both halves, within the proof.
 * An output pulse of the trigger crossing always has its own earlier
   trigger pulse since the last fabric reset, so neither reset raises one
-  and none is repeated. A trigger pulse sampled at core edges 1 to 10
+  and none is repeated. A trigger pulse sampled at core edges 1 to 11
   after the fabric domain leaves reset gives no output pulse, and one
   sampled at edge 19 or later gives an output pulse within 5
   ``clk_fabric`` cycles, across any number of core resets (edges counted
-  as in Trigger). The testbench assertions do not check the loss on edges
-  1 to 10, and the crossing's unit bench tests it at every edge instead.
+  as in Trigger). Moving either bound one edge inward is refuted (edge 12
+  can be carried and edge 17 lost). The proof never releases the core
+  side's copy of the fabric reset a cycle late, because its synchronizer
+  samples a constant. Such a release moves every outcome one edge later,
+  so the carry bound is stated at edge 19, although a run by hand at 18
+  also passes. The testbench assertions do not check the loss on edges 1
+  to 11, and the crossing's unit bench tests it at every edge instead.
   Pulses closer than 5 core cycles can share one output pulse, which sets
   the same TRIG_STATUS bit, and pulses at least 5 core cycles apart give
   one output pulse each (4 is refuted).
