@@ -1,7 +1,7 @@
 set check_start [clock seconds]
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# STAGE
+# LOAD
 # Resets are not buffered before placement, so until then only the clock
 # path groups count and recovery and removal wait for the layout. A stage
 # before routing is timed with parasitics estimated from the placement, so
@@ -12,18 +12,15 @@ if {![dict exists $stems $stage]} {
   puts "unknown stage $stage, expected one of [dict keys $stems]"
   exit 1
 }
-set stem [dict get $stems $stage]
 set order [lsearch [dict keys $stems] $stage]
-if {$stage eq "synth"} {
-  load_design 1_synth.odb 1_synth.sdc
-} else {
-  set sdc_file [lindex [find_sdc_file $stem.odb] 1]
-  if {$sdc_file eq ""} {
-    puts "no SDC file for $stem.odb"
-    exit 1
-  }
-  load_design $stem.odb [file tail $sdc_file]
+set odb [dict get $stems $stage].odb
+set sdc_file [lindex [find_sdc_file $odb] 1]
+if {$sdc_file eq ""} {
+  puts "no SDC file for $odb"
+  exit 1
 }
+load_design $odb [file tail $sdc_file]
+
 set parasitics "no parasitics"
 if {$stage eq "final"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -32,206 +29,139 @@ if {$stage eq "final"} {
   estimate_parasitics -placement
   set parasitics "parasitics estimated from placement"
 }
-if {$order >= 3} {
+set propagated [expr {$order >= 3}]
+if {$propagated} {
   set_propagated_clock [all_clocks]
 }
-set groups {clk_core clk_fabric}
+set clocks {}
+foreach clock {clk_core clk_fabric} {
+  if {[llength [get_clocks -quiet $clock]]} {
+    lappend clocks $clock
+  }
+}
+set groups $clocks
 if {$order >= 2} {
   lappend groups asynchronous
 }
 
 set report [open $::env(SBT_REPORT) w]
 set block [ord::get_db_block]
+set failed 0
 puts $report "$::env(DESIGN_NAME) after $stage, [llength [$block getInsts]] instances,\
   timed as one netlist with $parasitics"
-set failed 0
 
 # UNIT SIZES
-# Instances are counted by the module that holds them in the synthesized
-# hierarchy, with RAM macros apart. Budgets are in ASAP7 cells without
-# macros, and the two queues share one budget.
-proc group_digits {value} {
-  set text [string reverse $value]
-  regsub -all {(\d{3})(?=\d)} $text {\1,} text
-  return [string reverse $text]
+# Cells are counted by the module that holds them in the synthesized
+# netlist, with macros and blackboxed blocks apart. Budgets are in ASAP7
+# cells without macros, and the two queues share one budget.
+proc visit {module path} {
+  global size_own size_children size_copies size_whole encoder_paths
+  dict incr size_copies $module
+  if {$module eq "sbt_encoder" && $path ne ""} {
+    lappend encoder_paths $path
+  }
+  lassign [dict get $size_own $module] cells macros
+  foreach {type instance} [dict get $size_children $module] {
+    lassign [visit $type [string trimleft $path/$instance /]] child_cells child_macros
+    incr cells $child_cells
+    incr macros $child_macros
+  }
+  dict set size_whole $module [list $cells $macros]
+  return [list $cells $macros]
 }
 
-proc netlist_children {file} {
-  set modules {}
-  set cells {}
-  set module ""
-  set handle [open $file r]
+proc size_row {report label copies cells macros budget} {
+  set result [expr {$budget eq "" ? "-" : $cells > $budget ? "over" : "pass"}]
+  puts $report [format "%-26s %6s %9s %7d %9s  %s" $label $copies $cells $macros $budget $result]
+  return [expr {$result eq "over"}]
+}
+
+proc report_sizes {report top netlist} {
+  global size_own size_children size_copies size_whole
+  set blackboxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : {}}]
+  set handle [open $netlist]
   while {[gets $handle line] >= 0} {
-    if {[regexp {^module\s+\\?(\S+?)\s*\(} $line -> name]} {
-      set module $name
-      lappend modules $module
-    } elseif {[regexp {^\s+\\?(\S+)\s+\\?(\S+)\s*\($} $line -> type instance]} {
-      lappend cells $module $type $instance
+    if {[regexp {^module\s+\\?(\S+?)\s*\(} $line -> module]} {
+      dict set instances $module {}
+    } elseif {[regexp {^\s+\\?(\S+)\s+\\?(\S+)\s*(?:/\*.*\*/\s*)?\($} $line -> type instance]} {
+      dict lappend instances $module $type $instance
     }
   }
   close $handle
-  set children [dict create]
-  foreach module $modules {
-    dict set children $module {}
+  foreach name {size_own size_children size_copies size_whole} {
+    set $name [dict create]
   }
-  foreach {module type instance} $cells {
-    if {[dict exists $children $type]} {
-      dict lappend children $module $type $instance
-    }
-  }
-  return $children
-}
-
-proc hierarchy_paths {children module path} {
-  set paths [list $path $module]
-  foreach {type instance} [dict get $children $module] {
-    set child [expr {$path eq "" ? $instance : "$path/$instance"}]
-    lappend paths {*}[hierarchy_paths $children $type $child]
-  }
-  return $paths
-}
-
-proc report_sizes {report block children module_of} {
-  set budgets {sbt_ras 15000 sbt_former 25000}
-  set shared_budget {sbt_evq sbt_bq}
-
-  set own [dict create]
-  dict for {path module} $module_of {
-    dict set own $path {0 0}
-  }
-  foreach inst [$block getInsts] {
-    set name [string map {\\ ""} [$inst getName]]
-    set parent ""
-    set cut [string last "/" $name]
-    while {$cut >= 0} {
-      set candidate [string range $name 0 [expr {$cut - 1}]]
-      if {[dict exists $module_of $candidate]} {
-        set parent $candidate
-        break
-      }
-      set cut [string last "/" $candidate]
-    }
-    lassign [dict get $own $parent] cells macros
-    if {[[$inst getMaster] isBlock]} {
-      incr macros
-    } else {
-      incr cells
-    }
-    dict set own $parent [list $cells $macros]
-  }
-
-  # per module, own logic and whole subtree
-  set rows [dict create]
-  dict for {path module} $module_of {
-    lassign [dict get $own $path] cells macros
-    set all_cells 0
-    set all_macros 0
-    dict for {other counts} $own {
-      if {$path eq "" || $other eq $path || [string first "$path/" $other] == 0} {
-        incr all_cells [lindex $counts 0]
-        incr all_macros [lindex $counts 1]
+  dict for {module list} $instances {
+    set counts {0 0}
+    dict set size_children $module {}
+    foreach {type instance} $list {
+      if {[dict exists $instances $type]} {
+        dict lappend size_children $module $type $instance
+      } else {
+        set kind [expr {[string match fake* $type] || $type in $blackboxes}]
+        lset counts $kind [expr {[lindex $counts $kind] + 1}]
       }
     }
-    if {![dict exists $rows $module]} {
-      dict set rows $module [list 0 $cells $macros $all_cells $all_macros]
-    }
-    dict set rows $module [lreplace [dict get $rows $module] 0 0 \
-      [expr {[lindex [dict get $rows $module] 0] + 1}]]
+    dict set size_own $module $counts
   }
+  visit $top ""
 
   puts $report ""
   puts $report [format "%-26s %6s %9s %7s %9s  %s" unit copies cells macros budget result]
+  set budgets {sbt_ras 15000 sbt_former 25000}
   set over 0
-  set shared_cells 0
-  set shared_macros 0
-  dict for {module row} $rows {
-    lassign $row copies cells macros all_cells all_macros
-    set budget ""
-    if {$module eq $::env(DESIGN_NAME)} {
-      set label "$module own logic"
-    } elseif {$module in $shared_budget} {
-      set label $module
-      incr shared_cells $cells
-      incr shared_macros $macros
+  set queues {0 0}
+  dict for {module copies} $size_copies {
+    lassign [dict get $size_own $module] cells macros
+    if {$module in {sbt_evq sbt_bq}} {
+      set queues [list [expr {[lindex $queues 0] + $cells}] [expr {[lindex $queues 1] + $macros}]]
+      set budget ""
+    } elseif {$module eq "sbt_encoder"} {
+      set budget [expr {[llength [dict get $size_children $module]] ? 30000 : ""}]
+    } elseif {$module eq $top} {
+      set budget ""
     } else {
-      set label $module
-      set budget 30000
-      if {[dict exists $budgets $module]} {
-        set budget [dict get $budgets $module]
-      }
+      set budget [expr {[dict exists $budgets $module] ? [dict get $budgets $module] : 30000}]
     }
+    set label [expr {$module in [list $top sbt_encoder] ? "$module own logic" : $module}]
+    incr over [size_row $report $label $copies $cells $macros $budget]
     if {$module eq "sbt_encoder"} {
-      set label "$module own logic"
-      set budget [expr {[dict size [dict get $children $module]] ? 30000 : ""}]
-    }
-    set result "-"
-    if {$budget ne ""} {
-      set result [expr {$cells > $budget ? "over" : "pass"}]
-      if {$cells > $budget} {
-        set over 1
-      }
-    }
-    puts $report [format "%-26s %6d %9s %7d %9s  %s" $label $copies [group_digits $cells] \
-      $macros [group_digits $budget] $result]
-    if {$module eq "sbt_encoder"} {
-      set result [expr {$all_cells > 120000 ? "over" : "pass"}]
-      if {$all_cells > 120000} {
-        set over 1
-      }
-      puts $report [format "%-26s %6d %9s %7d %9s  %s" "sbt_encoder whole" $copies \
-        [group_digits $all_cells] $all_macros [group_digits 120000] $result]
+      incr over [size_row $report "sbt_encoder whole" $copies {*}[dict get $size_whole $module] 120000]
     }
   }
-  if {$shared_cells || $shared_macros} {
-    set result [expr {$shared_cells > 15000 ? "over" : "pass"}]
-    if {$shared_cells > 15000} {
-      set over 1
-    }
-    puts $report [format "%-26s %6s %9s %7d %9s  %s" "sbt_evq and sbt_bq" "" \
-      [group_digits $shared_cells] $shared_macros [group_digits 15000] $result]
+  if {[lindex $queues 0] || [lindex $queues 1]} {
+    incr over [size_row $report "sbt_evq and sbt_bq" "" {*}$queues 15000]
   }
-  lassign [dict get $rows $::env(DESIGN_NAME)] copies cells macros all_cells all_macros
-  puts $report [format "%-26s %6d %9s %7d" "whole design" 1 [group_digits $all_cells] $all_macros]
-  if {$::env(DESIGN_NAME) ne "sbt_encoder" && [dict exists $rows sbt_encoder]} {
-    set total [expr {$all_cells + $all_macros}]
-    lassign [dict get $rows sbt_encoder] copies - - encoder_cells encoder_macros
+  lassign [dict get $size_whole $top] cells macros
+  puts $report [format "%-26s %6d %9d %7d" "whole design" 1 $cells $macros]
+  if {$top ne "sbt_encoder" && [dict exists $size_whole sbt_encoder]} {
+    set total [expr {$cells + $macros}]
+    lassign [dict get $size_whole sbt_encoder] encoder_cells encoder_macros
     set encoder [expr {$encoder_cells + $encoder_macros}]
-    set rest [expr {$total - $copies * $encoder}]
+    set count [dict get $size_copies sbt_encoder]
     puts $report ""
-    puts $report "instances: [group_digits $total] in all, [group_digits $encoder] in each of\
-      $copies encoders, [group_digits $rest] in the rest"
+    puts $report "instances: $total in all, $encoder in each of $count encoders,\
+      [expr {$total - $count * $encoder}] in the rest"
   }
   puts $report ""
   return $over
 }
 
 set encoder_paths {}
-if {$stage eq "synth"} {
-  set children [netlist_children $::env(RESULTS_DIR)/1_2_yosys.v]
-  set module_of [hierarchy_paths $children $::env(DESIGN_NAME) ""]
-  if {[report_sizes $report $block $children $module_of]} {
-    set failed 1
-  }
-  dict for {path module} $module_of {
-    if {$module eq "sbt_encoder" && $path ne ""} {
-      lappend encoder_paths $path
-    }
-  }
+if {$stage eq "synth" && [report_sizes $report $::env(DESIGN_NAME) $::env(RESULTS_DIR)/1_2_yosys.v]} {
+  set failed 1
 }
 
 # SLACK
 # Worst slack per clock, corner and delay type, over every endpoint or
-# over the endpoints given.
+# over the endpoints given. Recovery and removal checks have no clock of
+# their own.
 proc report_slack {report groups endpoints} {
   set failed 0
-  set to {}
-  if {[llength $endpoints]} {
-    set to [list -to $endpoints]
-  }
+  set to [expr {[llength $endpoints] ? [list -to $endpoints] : {}}]
   foreach group $groups {
-    if {$group ne "asynchronous" && ![llength [get_clocks -quiet $group]]} {
-      continue
-    }
+    set period [expr {$group eq "asynchronous" ? "-" \
+      : [format %.0f [get_property [get_clocks $group] period]]}]
     foreach corner $::env(CORNERS) {
       foreach delay {max min} {
         set paths [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
@@ -244,11 +174,6 @@ proc report_slack {report groups endpoints} {
           continue
         }
         set slack [get_property [lindex $paths 0] slack]
-        # Recovery and removal checks have no clock of their own.
-        set period "-"
-        if {$group ne "asynchronous"} {
-          set period [format %.0f [get_property [get_clocks $group] period]]
-        }
         puts $report [format "%-12s %6s ps  %-3s %-3s worst slack %8.1f ps" $group $period \
           $corner $delay $slack]
         if {$slack < 0} {
@@ -271,8 +196,7 @@ if {$stage eq "synth" && $kept} {
   set failed 1
 }
 
-# Total negative slack per corner over every path group. Before placement
-# it would count the unbuffered reset paths, so it starts there.
+# Before placement the total would count the unbuffered reset paths.
 if {$order >= 2} {
   foreach corner $::env(CORNERS) {
     foreach delay {max min} {
@@ -293,7 +217,7 @@ if {[llength $encoder_paths]} {
     set name [get_full_name $pin]
     set inside 0
     foreach path $encoder_paths {
-      if {[string first "$path/" $name] == 0} {
+      if {[string first $path/ $name] == 0} {
         set inside 1
         break
       }
@@ -309,6 +233,74 @@ if {[llength $encoder_paths]} {
   }
 }
 
+# CLOCK INSERTION
+# Arrival of each clock at the flops' clock pins and at the reference pin
+# of the port delays, per corner. Macros and hardened blocks are left out,
+# because their clock pins end a tree of their own. The rising edge reaches
+# a pin behind an odd number of clock inverters as a fall.
+proc clock_arrival {clock corner pin} {
+  sta::redirect_string_begin
+  report_arrival -scene $corner $pin
+  set text [sta::redirect_string_end]
+  set edge [string map {( \\( ) \\) ^ \\^} "($clock ^)"]
+  if {![regexp "$edge r (\\S+):(\\S+) f (\\S+):(\\S+)" $text -> rise_min rise_max fall_min fall_max]} {
+    error "no arrival of $clock at [get_full_name $pin]: $text"
+  }
+  return [expr {$rise_min ne "---" ? [list $rise_min $rise_max] : [list $fall_min $fall_max]}]
+}
+
+puts $report ""
+if {!$propagated} {
+  puts $report "clock insertion not known before the clock tree, clocks ideal"
+} else {
+  set handle [open $sdc_file]
+  set pattern {get_clocks \{([^\}]+)\}\][^\n]* -reference_pin \[get_pins \{([^\}]+)\}\]}
+  foreach {- clock pin} [regexp -all -inline $pattern [read $handle]] {
+    dict set references $clock $pin
+  }
+  close $handle
+  puts $report "clock insertion at the flops and at the port delay reference pin"
+  foreach clock $clocks {
+    set flops {}
+    foreach pin [all_registers -clock [get_clocks $clock] -clock_pins -edge_triggered] {
+      set library [get_name [get_property [get_property [get_cells -of_objects $pin] liberty_cell] library]]
+      if {[string match asap7sc7p5t* $library]} {
+        lappend flops $pin
+      }
+    }
+    set reference [expr {[info exists references] && [dict exists $references $clock] \
+      ? [get_pins -quiet [dict get $references $clock]] : ""}]
+    if {![llength $flops] || ![llength $reference]} {
+      puts $report [format "  %-12s no flop or no reference pin" $clock]
+      set failed 1
+      continue
+    }
+    foreach corner $::env(CORNERS) {
+      set low 1e30
+      set high -1e30
+      foreach pin $flops {
+        lassign [clock_arrival $clock $corner $pin] early late
+        set low [expr {min($low, $early)}]
+        set high [expr {max($high, $late)}]
+      }
+      lassign [clock_arrival $clock $corner $reference] early late
+      puts $report [format "  %-12s %-3s min %7.1f ps  max %7.1f ps  reference %7.1f to %7.1f ps" \
+        $clock $corner $low $high $early $late]
+    }
+    puts $report "  $clock reference pin [get_full_name $reference], [llength $flops] flops"
+  }
+}
+
+# HOLD BUFFERS
+# The resizer names each hold buffer it inserts hold and a number.
+set hold_buffers 0
+foreach cell [get_cells -quiet hold*] {
+  if {[regexp {^hold\d+$} [get_name $cell]]} {
+    incr hold_buffers
+  }
+}
+puts $report "hold buffers $hold_buffers"
+
 # CROSSINGS
 # Every gray-coded bus is held to a maximum delay between the clocks. Its
 # check is listed by the first synchronizer stage that it reaches, or by
@@ -322,35 +314,23 @@ set crossings {
   "timestamp" {*u_gray_sync*sync_meta*} {time_gray*} 0
   "overflow count port" {} {ovf_count_gray*} 0
 }
-set has_fabric [llength [get_clocks -quiet clk_fabric]]
 puts $report ""
 puts $report "gray bus maximum delays"
 foreach {label cell_pattern port_pattern required} $crossings {
+  # Data pins only, because the reset pins of the same flops carry
+  # recovery checks, which are not crossings.
   set targets {}
-  if {$cell_pattern ne ""} {
-    # Data pins only, because the reset pins of the same flops carry
-    # recovery checks, which are not crossings.
-    set pins {}
-    foreach cell [get_cells -hierarchical -quiet $cell_pattern] {
-      foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
-        if {[get_property $pin name] eq "D"} {
-          lappend pins $pin
-        }
-      }
-    }
-    if {[llength $pins]} {
-      set targets [list -to $pins]
-    }
+  set pins {}
+  foreach cell [expr {$cell_pattern eq "" ? {} : [get_cells -hierarchical -quiet $cell_pattern]}] {
+    lappend pins {*}[get_pins -quiet -of_objects $cell -filter "name == D"]
   }
-  if {![llength $targets] && $port_pattern ne ""} {
-    set ports [get_ports -quiet $port_pattern]
-    if {[llength $ports]} {
-      set direction [get_property [lindex $ports 0] direction]
-      set targets [list [expr {$direction eq "output" ? "-to" : "-from"}] $ports]
-    }
-  }
-  if {![llength $targets]} {
-    if {$required && $has_fabric} {
+  set ports [expr {$port_pattern eq "" ? {} : [get_ports -quiet $port_pattern]}]
+  if {[llength $pins]} {
+    set targets [list -to $pins]
+  } elseif {[llength $ports]} {
+    set targets [list [expr {[get_property [lindex $ports 0] direction] eq "output" ? "-to" : "-from"}] $ports]
+  } else {
+    if {$required && "clk_fabric" in $clocks} {
       puts $report [format "  %-22s missing" $label]
       set failed 1
     }
@@ -396,12 +376,12 @@ if {$stage ne "final"} {
 report_checks -path_delay max -group_path_count 3 -corner WC > $::env(SBT_REPORT).paths
 report_checks -path_delay min -group_path_count 3 -corner BC >> $::env(SBT_REPORT).paths
 
-# RUN TIME
-set peak 0
-set status [open /proc/self/status r]
+# RESULT
+set status [open /proc/self/status]
 regexp {VmHWM:\s+(\d+)} [read $status] -> peak
 close $status
 puts $report ""
+puts $report "sign-off checks [expr {$failed ? "failed" : "passed"}] at $stage"
 puts $report "check took [expr {[clock seconds] - $check_start}] s, peak memory [expr {$peak / 1024}] MB"
 close $report
 if {$failed} {
