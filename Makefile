@@ -73,8 +73,7 @@ help:
 	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
-	@echo "make pnr-save       keep the reports and abstract of UNIT at STAGE in syn/layout/ with their hash"
-	@echo "make pnr-report     layout table of every unit from syn/layout/, no flow needed"
+	@echo "make pnr-report     sign-off table of every layout unit from the build folder, no flow needed"
 	@echo "make gls            gate-level replays of the encoder and fabric netlists in Icarus (needs FLOW_HOME)"
 	@echo "make clean          remove build/"
 
@@ -358,13 +357,15 @@ flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: no Makefile in FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
 
 # A check takes the unit name, the stage and, for a unit with a config of
-# its own, the flow command that selects it.
+# its own, the flow command that selects it. A check that stops before its
+# last line fails, whatever the exit status.
 SYN_DIR := $(BUILD_DIR)/syn
 SYN_LOGS := $(SYN_DIR)/logs/asap7/sbt
 FLOW_CHECK = rm -f $(SYN_DIR)/$(1)_$(2).txt; \
   $(or $(3),$(FLOW_MAKE) SBT_UNIT=$(1)) SBT_STAGE=$(2) SBT_REPORT=$(abspath $(SYN_DIR)/$(1)_$(2).txt) \
   run RUN_SCRIPT=$(abspath syn/check.tcl) > $(SYN_DIR)/$(1)_$(2).log 2>&1; \
   status=$$?; cat $(SYN_DIR)/$(1)_$(2).txt || status=1; \
+  grep -q '^sign-off checks passed' $(SYN_DIR)/$(1)_$(2).txt 2>/dev/null || status=1; \
   if [ $$status -ne 0 ]; then tail -20 $(SYN_DIR)/$(1)_$(2).log; fi; \
   exit $$status
 
@@ -424,21 +425,32 @@ UNIT_MAKE = $(if $(filter top2,$(1)),$(TOP2_MAKE),$(if $($(1)_BLOCK),$(call \
   BLOCK_MAKE,$($(1)_BLOCK)) generate_abstract,$(FLOW_MAKE) SBT_UNIT=$(1)))
 UNIT_CHECK_MAKE = $(filter-out generate_abstract,$(call UNIT_MAKE,$(1)))
 
-# A run records the hash of the tree it starts from, and marks it finished
-# once the flow is through, so a stopped run is never taken for a whole one.
+# HASH STAMP
+# A run writes the hash of everything its unit is made from into
+# pnr_hash.txt of its results, marked started, and marks it finished once
+# the flow is through, so a stopped run is never taken for a whole one.
+# The flow's rules do not see a change to an include file or a hook
+# script, so a run whose stamp names another hash, or none, starts from an
+# empty folder. The stamp lines carry no $(MAKE), so a dry run only
+# prints them.
 PNR_HASH = $(PYTHON) scripts/pnr_hash.py --work $(abspath $(SYN_DIR))
-PNR_STAGE = $(PYTHON) scripts/pnr_stage.py --work $(abspath $(SYN_DIR))
-FLOW_RUN = hash=$$($(PNR_HASH) $(1)) && $(PNR_STAGE) mark --hash $$hash started $(1) && \
-  $(call UNIT_MAKE,$(1)) && $(PNR_STAGE) mark --hash $$hash finished $(1)
+PNR_FOLDERS = $(foreach kind,results logs reports objects,$(SYN_DIR)/$(kind)/$$folder)
+PNR_STAMP = $(SYN_DIR)/results/$$folder/pnr_hash.txt
+PNR_UNIT_HASH = hash=$$($(PNR_HASH) $(1)) && folder=$$($(PNR_HASH) --folder $(1)) && test -n "$$folder"
 
-# A dry run must not restore abstracts into the build folder.
-PNR_DRY_RUN = $(if $(findstring n,$(firstword -$(MAKEFLAGS))),--dry-run)
-
-.PHONY: pnr-top2 pnr-link pnr-check pnr-save $(addprefix pnr-,$(PNR_ALL_UNITS)) \
+.PHONY: pnr-top2 pnr-link pnr-check $(addprefix pnr-,$(PNR_ALL_UNITS)) \
   $(addprefix pnr-layout-,$(PNR_ALL_UNITS))
 
 $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
-	$(call FLOW_RUN,$*)
+	@$(call PNR_UNIT_HASH,$*) || exit 1; \
+	if [ "$$(cut -d' ' -f1 $(PNR_STAMP) 2>/dev/null)" != "$$hash" ]; then \
+	  echo "$*: no run of hash $$hash in the build folder, so the unit is laid out from the start"; \
+	  rm -rf $(PNR_FOLDERS); \
+	fi; \
+	mkdir -p $(SYN_DIR)/results/$$folder && echo "$$hash started" > $(PNR_STAMP)
+	$(call UNIT_MAKE,$*)
+	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && read hash state < $(PNR_STAMP) && \
+	  echo "$$hash finished" > $(PNR_STAMP)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
 	@$(call FLOW_CHECK,$*,final,$(call UNIT_CHECK_MAKE,$*))
@@ -449,21 +461,21 @@ pnr-check: flow-home
 	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
 	@$(call FLOW_CHECK,$(UNIT),$(or $(STAGE),final),$(call UNIT_CHECK_MAKE,$(UNIT)))
 
-# Each block is taken from its saved abstract while the abstract's hash
-# matches the tree, and laid out again otherwise. A block's failed sign-off
-# does not stop the parent, but fails the target.
+# A block is reused from this build folder only while its stamp names the
+# tree's hash and a finished run, and is laid out again otherwise. Every
+# block is checked again, and a failed sign-off does not stop the parent
+# but fails the target.
 pnr: pnr-top2
 
 pnr-top2: flow-home
 	@status=0; \
 	for unit in $(TOP2_BLOCK_UNITS); do \
-	  $(PNR_STAGE) reuse $(PNR_DRY_RUN) $$unit; reuse=$$?; \
-	  if [ $$reuse -eq 2 ]; then \
+	  if $(call PNR_UNIT_HASH,$$unit) && [ "$$(cat $(PNR_STAMP) 2>/dev/null)" = "$$hash finished" ]; then \
+	    echo "$$unit: reuses its finished run of hash $$hash in the build folder"; \
+	  else \
 	    $(MAKE) --no-print-directory pnr-layout-$$unit || exit 1; \
-	    $(MAKE) --no-print-directory pnr-check UNIT=$$unit STAGE=final || status=1; \
-	  elif [ $$reuse -ne 0 ]; then \
-	    exit 1; \
 	  fi; \
+	  $(MAKE) --no-print-directory pnr-check UNIT=$$unit STAGE=final || status=1; \
 	done; \
 	$(MAKE) --no-print-directory pnr-layout-top2 || exit 1; \
 	$(MAKE) --no-print-directory pnr-check UNIT=top2 STAGE=final || status=1; \
@@ -487,22 +499,13 @@ pnr-link: flow-home
 	$(TOP2_MAKE) $(LINK_VARIANT) floorplan
 
 # SIGN-OFF REPORTS
-# pnr-save copies what the report and the parent need out of the build
-# folder into syn/layout/UNIT, and a run that stopped early is saved at the
-# stage it reached (STAGE). pnr-report reads those sets, or the build
-# folder's results where they are newer. gls runs the synthesized netlists
-# in Icarus (needs FLOW_HOME for the cell models).
-PNR_REPORT_UNITS ?= $(PNR_ALL_UNITS)
-
+# pnr-report prints one row for each layout unit from the build folder
+# alone. gls runs the synthesized netlists in Icarus (needs FLOW_HOME for
+# the cell models).
 .PHONY: pnr-report
 
-pnr-save:
-	@test -n "$(filter $(UNIT),$(PNR_ALL_UNITS))" || \
-	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
-	$(PNR_STAGE) save --stage $(or $(STAGE),final) $(if $(TARGET),--target "$(TARGET)") $(UNIT)
-
 pnr-report:
-	$(PYTHON) scripts/pnr_report.py --work $(abspath $(SYN_DIR)) $(PNR_REPORT_UNITS)
+	$(PYTHON) scripts/pnr_report.py --work $(abspath $(SYN_DIR)) $(PNR_ALL_UNITS)
 
 $(eval $(call fragment,dv/gls/gls.mk,gls))
 

@@ -128,6 +128,13 @@ def unit_inputs(unit, work, seen=()):
     return lines
 
 
+def unit_folder(unit, work):
+    """The unit's folder under results, logs, reports and objects of the flow."""
+    config, arguments = UNITS[unit]
+    variables = config_variables(config, arguments, work)
+    return "/".join(variables[name][0] for name in ("PLATFORM", "DESIGN_NICKNAME", "FLOW_VARIANT"))
+
+
 def digest_lines(lines):
     return hashlib.sha256("".join(line + "\n" for line in lines).encode()).hexdigest()[:16]
 
@@ -141,10 +148,15 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "syn"),
                         help="flow work folder (WORK_HOME)")
     parser.add_argument("--list", action="store_true", help="also list the files hashed")
+    parser.add_argument("--folder", action="store_true", help="print the unit's flow folder instead")
     parser.add_argument("unit", choices=sorted(UNITS))
     args = parser.parse_args()
+    work = os.path.abspath(args.work)
     try:
-        lines = unit_inputs(args.unit, os.path.abspath(args.work))
+        if args.folder:
+            print(unit_folder(args.unit, work))
+            return 0
+        lines = unit_inputs(args.unit, work)
     except HashError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1

@@ -1,221 +1,258 @@
 #!/usr/bin/env python3
 import argparse
-import datetime
+import glob
 import json
 import os
 import re
 import sys
-import tempfile
 
-from pnr_hash import HashError, unit_hash
-from pnr_stage import LAYOUT, STAGE_METRICS, StageError, read_record, save
+from pnr_hash import HashError, unit_folder, unit_hash
 
+# Stages of syn/check.tcl in flow order, each with the result that marks it
+# reached and the flow's metrics file and key prefix at that stage.
+STAGES = [
+    ("synth", "1_synth.odb", None, None),
+    ("floorplan", "2_floorplan.odb", "2_1_floorplan.json", "floorplan"),
+    ("place", "3_place.odb", "3_5_place_dp.json", "detailedplace"),
+    ("cts", "4_cts.odb", "4_1_cts.json", "cts"),
+    ("grt", "5_1_grt.odb", "5_1_grt.json", "globalroute"),
+    ("final", "6_final.odb", "6_report.json", "finish"),
+]
+STAGE_NAMES = [stage[0] for stage in STAGES]
+CLOCKS = {"enc_front": ["clk_core"], "enc_back": ["clk_core"],
+          "fabric": ["clk_core", "clk_fabric"], "top2": ["clk_core", "clk_fabric"]}
 CORNERS = ("WC", "BC")
-METRIC_PREFIX = {"place": "detailedplace", "cts": "cts",
-                 "grt": "globalroute", "final": "finish"}
-GRAY_BUSES = {"FIFO write pointer": "wr_ptr", "FIFO read pointer": "rd_ptr",
-              "overflow count": "ovf", "trigger rings": "trig", "timestamp": "time",
-              "overflow count port": "ovf_port"}
+ROUTING = ("every net routed", "unrouted nets", "router DRC report empty", "no router DRC report",
+           "not routed at this stage, so no router DRC or routing check")
 
-# Lines of the sign-off text of syn/check.tcl
-WORST = re.compile(r"^(\S+)\s+(\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s+(-?\d+\.\d) ps$")
+# LINES OF THE SIGN-OFF TEXT
+HEADER = re.compile(r"^\S+ after (\w+), \d+ instances, timed as one netlist with .+$")
+SLACK = re.compile(r"^(\S+)\s+(?:\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s+(-?\d+\.\d) ps$")
 UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$")
 TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
-GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps"
-                  r"|(WC|BC)\s+no constrained path|missing)$")
-STEP = re.compile(r"^(\S+)\s+(?:(\d+\.\d) s\s+(\d+) MB( failed)?|unfinished|no time)$")
+INSERTION = re.compile(r"^  (\S+)\s+(WC|BC)\s+min\s+(-?\d+\.\d) ps\s+max\s+(-?\d+\.\d) ps\s+"
+                       r"reference\s+-?\d+\.\d to\s+-?\d+\.\d ps$")
+GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps|(WC|BC)\s+no constrained path"
+                  r"|missing)$")
+OTHER = re.compile(r"^(|units kept as modules, slacks for reference only|clock insertion .*"
+                   r"|  \S+ reference pin \S+, \d+ flops|outside the \d+ encoders, \d+ endpoints"
+                   r"|unit\s+copies\s+cells\s+macros\s+budget\s+result|.{26} +\d* +\d+ +\d+ +\d* +(pass|over|-)"
+                   r"|whole design +1 +\d+ +\d+|instances: .*|check took \d+ s, peak memory \d+ MB)$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 
 
-class ReportError(Exception):
+class Missing(Exception):
     pass
 
 
-def read_json(path):
+def short(path):
+    return os.path.relpath(path)
+
+
+def read_json(path, key):
     try:
         with open(path) as handle:
-            return json.load(handle)
-    except (OSError, json.JSONDecodeError) as error:
-        raise ReportError(f"{path}: {error}") from None
-
-
-def number(metrics, key, path):
-    value = metrics.get(key)
+            value = json.load(handle).get(key)
+    except (OSError, ValueError) as error:
+        raise Missing(f"{short(path)}: {error}") from None
     if isinstance(value, bool) or not isinstance(value, (int, float)):
-        raise ReportError(f"{path}: no number {key}")
+        raise Missing(f"{short(path)} has no {key}")
     return value
 
 
-# SIGN-OFF TEXT
-def read_signoff(path):
-    worst, total, gray, routed = {}, {}, {}, None
-    section = "slack"
+def read_signoff(path, stage, clocks, unmet):
+    """Every line must parse, and every section of the stage must be there."""
+    text = {"slack": {}, "total": {}, "insertion": {}, "hold": None, "gray": False, "routing": [],
+            "result": None}
     with open(path) as handle:
         lines = handle.read().splitlines()
-    for number_, line in enumerate(lines[2:], 3):
+    if not lines or not HEADER.match(lines[0]) or HEADER.match(lines[0]).group(1) != stage:
+        raise Missing(f"{short(path)} does not begin with the header of stage {stage}")
+    section = None
+    for number, line in enumerate(lines[1:], 2):
+        gray = GRAY.match(line) if section == "gray" else None
         if line == "gray bus maximum delays":
-            section = "gray"
-        elif section == "gray" and line.startswith("  "):
-            match = GRAY.match(line)
-            if not match or match.group(1) not in GRAY_BUSES:
-                raise ReportError(f"{path}:{number_}: cannot parse: {line}")
-            bus = GRAY_BUSES[match.group(1)]
-            value = float(match.group(3)) if match.group(3) else None
-            if value is None or gray.get(bus, 0.0) is None:
-                gray[bus] = None
-            else:
-                gray[bus] = min(gray.get(bus, value), value)
-        elif WORST.match(line):
-            _, _, corner, delay, value = WORST.match(line).groups()
-            worst[(delay, corner)] = min(worst.get((delay, corner), float(value)), float(value))
+            section, text["gray"] = "gray", True
+        elif gray:
+            if gray.group(3) is None or float(gray.group(3)) < 0:
+                unmet.append("gray bus check " + " ".join(line.split()))
+        elif SLACK.match(line):
+            group, corner, delay, value = SLACK.match(line).groups()
+            text["slack"][(group, corner, delay)] = float(value)
+            if float(value) < 0:
+                unmet.append(f"{group} {corner} {delay} slack {value} ps")
+        elif UNCONSTRAINED.match(line):
+            if UNCONSTRAINED.match(line).group(1) != "asynchronous":
+                unmet.append(line)
         elif TOTAL.match(line):
             corner, delay, value = TOTAL.match(line).groups()
-            total[(delay, corner)] = float(value)
-        elif UNCONSTRAINED.match(line) and UNCONSTRAINED.match(line).group(1) != "asynchronous":
-            raise ReportError(f"{path}:{number_}: {line}")
-        elif line in ("every net routed", "unrouted nets", "not routed at this stage, so no router "
-                      "DRC or routing check"):
-            routed = line
-        elif "slack" in line or "constrained" in line:
-            raise ReportError(f"{path}:{number_}: cannot parse: {line}")
-    for delay in ("max", "min"):
+            text["total"][(corner, delay)] = float(value)
+        elif INSERTION.match(line):
+            clock, corner, low, high = INSERTION.match(line).groups()
+            text["insertion"][(clock, corner)] = f"{float(low):.0f}-{float(high):.0f}"
+        elif re.match(r"^hold buffers (\d+)$", line):
+            text["hold"] = int(line.split()[-1])
+        elif line in ROUTING or line.startswith("router DRC violations"):
+            text["routing"].append(line)
+            if line not in ("every net routed", "router DRC report empty", ROUTING[-1]):
+                unmet.append(line)
+        elif re.match(r"^  \S+\s+no flop or no reference pin$", line):
+            unmet.append(line.strip())
+        elif re.match(r"^sign-off checks (passed|failed) at \w+$", line):
+            text["result"] = line.split()[2]
+        elif not OTHER.match(line):
+            raise Missing(f"{short(path)}:{number}: cannot parse: {line}")
+
+    order = STAGE_NAMES.index(stage)
+    needed = [((clock, corner, delay), "slack") for clock in clocks for corner in CORNERS
+              for delay in ("max", "min")]
+    needed += [((corner, delay), "total") for corner in CORNERS for delay in ("max", "min")] if order >= 2 else []
+    needed += [((clock, corner), "insertion") for clock in clocks for corner in CORNERS] if order >= 3 else []
+    for key, table in needed:
+        if key not in text[table]:
+            raise Missing(f"{short(path)} has no {table} line for {' '.join(key)}")
+    for name, what in (("hold", "hold buffer count"), ("routing", "routing section"),
+                       ("result", "result line")):
+        if text[name] in (None, []):
+            raise Missing(f"{short(path)} has no {what}")
+    if stage == "final" and "every net routed" not in text["routing"]:
+        unmet.append("not every net routed")
+    if not text["gray"]:
+        raise Missing(f"{short(path)} has no gray bus section")
+    if text["result"] != "passed":
+        unmet.append("the check failed")
+    return text
+
+
+def step_times(logs, unmet):
+    seconds, peak, found = 0.0, 0, False
+    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
+        name = os.path.basename(path)
+        if name.endswith(".tmp.log"):
+            unmet.append(f"step {name[:-8]} unfinished")
+            continue
+        if not re.match(r"^\d_\w+\.log$|^generate_abstract\.log$", name):
+            continue
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+        elapsed = [line for line in text.splitlines() if line.startswith("Elapsed time:")]
+        match = ELAPSED.match(elapsed[-1]) if elapsed else None
+        if not match:
+            raise Missing(f"{short(path)} has no elapsed time that parses")
+        if "Command exited with non-zero status" in text:
+            unmet.append(f"step {name[:-4]} failed")
+        hours, minutes, wall, memory = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(wall)
+        peak, found = max(peak, int(memory) // 1024), True
+    if not found:
+        raise Missing(f"no step log in {short(logs)}")
+    seconds = int(seconds)
+    return f"{seconds // 3600}:{seconds // 60 % 60:02d}:{seconds % 60:02d}", str(peak)
+
+
+def unit_row(unit, work, unmet):
+    folder = unit_folder(unit, work)
+    results, logs, reports = (os.path.join(work, kind, folder) for kind in ("results", "logs", "reports"))
+    reached = [stage for stage in STAGES if os.path.isfile(os.path.join(results, stage[1]))]
+    if not reached:
+        raise Missing(f"no flow result in {short(results)}")
+    stage, result, metrics, prefix = reached[-1]
+    row = {"unit": unit, "stage": stage}
+    if stage != "final":
+        unmet.append(f"not routed, stopped after {stage}")
+
+    signoff = os.path.join(work, f"{unit}_{stage}.txt")
+    if not os.path.isfile(signoff):
+        raise Missing(f"no sign-off text {os.path.basename(signoff)} for the stage reached "
+                      f"(make pnr-check UNIT={unit} STAGE={stage})")
+    if os.path.getmtime(signoff) < os.path.getmtime(os.path.join(results, result)):
+        raise Missing(f"{os.path.basename(signoff)} is older than {result}")
+    clocks = CLOCKS[unit]
+    text = read_signoff(signoff, stage, clocks, unmet)
+    for label, delay in (("setup", "max"), ("hold", "min")):
         for corner in CORNERS:
-            for table, what in ((worst, "worst"), (total, "total negative")):
-                if (delay, corner) not in table:
-                    raise ReportError(f"{path}: no {what} {delay} slack at {corner}")
-    if section != "gray":
-        raise ReportError(f"{path}: no gray bus section")
-    if routed is None:
-        raise ReportError(f"{path}: no routing section")
-    return worst, total, gray, routed
+            row[f"{label} {corner}"] = "/".join(f"{text['slack'][(clock, corner, delay)]:.1f}"
+                                                for clock in clocks)
+    for corner in CORNERS:
+        row[f"insertion {corner}"] = "/".join(text["insertion"].get((clock, corner), "-") for clock in clocks)
 
+    # hold buffers, by name in the check and by the flow's own count
+    counted = 0
+    for name, _, step_metrics, step_prefix in STAGES[3:5]:
+        if STAGE_NAMES.index(name) <= STAGE_NAMES.index(stage):
+            key = f"{step_prefix}__design__instance__count__hold_buffer"
+            counted += int(read_json(os.path.join(logs, step_metrics), key))
+    if counted != text["hold"]:
+        raise Missing(f"the check counts {text['hold']} hold buffers and the flow's metrics {counted}")
+    row["hold buffers"] = str(text["hold"])
 
-# ONE SAVED SET
-def read_set(folder, record):
-    stage = record["stage"]
-    metrics_path = os.path.join(folder, "metrics", STAGE_METRICS[stage])
-    metrics = read_json(metrics_path)
-    prefix = METRIC_PREFIX[stage] + "__design__instance__"
-    row = {key: number(metrics, prefix + name, metrics_path) for key, name in (
-        ("cells", "count__stdcell"), ("macros", "count__macros"), ("area", "area"),
-        ("utilization", "utilization"))}
-    row["worst"], row["total"], row["gray"], row["routed"] = read_signoff(
-        os.path.join(folder, "signoff.txt"))
-
-    row["drc"] = None
+    row["DRC"] = "-"
     if stage == "final":
-        route_path = os.path.join(folder, "metrics", "5_2_route.json")
-        count = number(read_json(route_path), "detailedroute__route__drc_errors", route_path)
-        with open(os.path.join(folder, "5_route_drc.rpt"), errors="replace") as handle:
-            listed = sum(1 for line in handle if line.lstrip().startswith("violation type:"))
+        route = os.path.join(logs, "5_2_route.json")
+        count = int(read_json(route, "detailedroute__route__drc_errors"))
+        try:
+            with open(os.path.join(reports, "5_route_drc.rpt"), errors="replace") as handle:
+                listed = sum(1 for line in handle if line.lstrip().startswith("violation type:"))
+        except OSError as error:
+            raise Missing(f"no DRC report in {short(reports)}") from None
         if listed != count:
-            raise ReportError(f"{folder}: DRC report lists {listed}, route metrics count {count}")
-        row["drc"] = int(count)
+            raise Missing(f"the DRC report lists {listed} violations and the route metrics {count}")
+        row["DRC"] = str(count)
+        if count:
+            unmet.append(f"{count} router DRC violations")
 
-    seconds, peak, unfinished, failed = 0.0, 0, [], []
-    with open(os.path.join(folder, "steps.txt")) as handle:
-        for line in handle.read().splitlines()[2:]:
-            match = STEP.match(line)
-            if not match:
-                raise ReportError(f"{folder}/steps.txt: cannot parse: {line}")
-            if match.group(2):
-                seconds += float(match.group(2))
-                peak = max(peak, int(match.group(3)))
-                if match.group(4):
-                    failed.append(match.group(1))
-            elif line.endswith("unfinished"):
-                unfinished.append(match.group(1))
-    row["seconds"], row["peak"] = seconds, peak
-    row["unfinished"], row["failed"] = unfinished, failed
+    if metrics:
+        path = os.path.join(logs, metrics)
+        key = f"{prefix}__design__instance__"
+        row["cells"] = str(int(read_json(path, key + "count__stdcell")))
+        row["macros"] = str(int(read_json(path, key + "count__macros")))
+        row["area um2"] = f"{read_json(path, key + 'area'):.0f}"
+        row["util %"] = f"{100 * read_json(path, key + 'utilization'):.1f}"
+    row["run time"], row["peak MB"] = step_times(logs, unmet)
+
+    try:
+        with open(os.path.join(results, "pnr_hash.txt")) as handle:
+            run_hash, state = handle.read().split()
+    except (OSError, ValueError):
+        raise Missing(f"no hash stamp in {short(results)}") from None
+    tree = unit_hash(unit, work)
+    row["hash"] = f"{run_hash} {state}" + ("" if run_hash == tree else " stale")
+    if run_hash != tree:
+        unmet.append(f"stale, laid out from {run_hash} and the tree is {tree}")
+    if state != "finished":
+        unmet.append(f"the run is marked {state}")
     return row
-
-
-# SOURCE OF EACH ROW
-def unit_row(name, work, scratch):
-    """The committed set, or the build folder's results where its sign-off
-    text is newer than the set."""
-    folder = os.path.join(LAYOUT, name)
-    record = read_record(folder)
-    build_text = os.path.join(work, f"{name}_final.txt")
-    if os.path.isfile(build_text):
-        built = datetime.datetime.fromtimestamp(os.path.getmtime(build_text), datetime.timezone.utc)
-        saved = None if record is None else datetime.datetime.strptime(
-            record["date"], "%Y-%m-%dT%H:%M:%SZ").replace(tzinfo=datetime.timezone.utc)
-        if saved is None or built > saved:
-            folder = os.path.join(scratch, name)
-            save(name, "final", work, folder, strict=False)
-            record = dict(read_record(folder), source="build folder")
-    if record is None:
-        raise ReportError(f"no saved set in syn/layout/{name} and no final sign-off text in the "
-                          "build folder")
-    record.setdefault("source", "saved")
-    return record, read_set(folder, record)
-
-
-def slack_pair(row, delay, corner):
-    return f"{row['worst'][(delay, corner)]:.1f}/{row['total'][(delay, corner)]:.1f}"
 
 
 def main():
     parser = argparse.ArgumentParser(description="Sign-off table of the layout units.")
     parser.add_argument("--work", required=True, help="flow work folder (WORK_HOME)")
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("units", nargs="+", choices=sorted(CLOCKS))
     args = parser.parse_args()
     work = os.path.abspath(args.work)
 
-    header = ["unit", "nickname", "stage", "setup WC", "setup BC", "hold WC", "hold BC",
-              "gray bus max delay", "cells", "macros", "area um2", "util %", "DRC", "run time",
-              "peak MB", "hash", "source"]
-    table, notes, status = [header], [], 0
-    with tempfile.TemporaryDirectory() as scratch:
-        for name in args.units:
-            try:
-                record, row = unit_row(name, work, scratch)
-                tree = unit_hash(name, work)
-            except (ReportError, StageError, HashError, OSError, KeyError, ValueError) as error:
-                notes.append(f"{name}: FAIL, {error}")
-                status = 2
-                continue
-            gray = " ".join(f"{bus}={'missing' if value is None else f'{value:.1f}'}"
-                            for bus, value in sorted(row["gray"].items()))
-            seconds = int(row["seconds"])
-            table.append([
-                name, record.get("nickname", "?"), record["stage"],
-                slack_pair(row, "max", "WC"), slack_pair(row, "max", "BC"),
-                slack_pair(row, "min", "WC"), slack_pair(row, "min", "BC"), gray or "-",
-                str(row["cells"]), str(row["macros"]), f"{row['area']:.1f}",
-                f"{100 * row['utilization']:.1f}", "-" if row["drc"] is None else str(row["drc"]),
-                f"{seconds // 3600}:{seconds // 60 % 60:02d}:{seconds % 60:02d}", str(row["peak"]),
-                record["hash"] + ("" if record["hash"] == tree else " stale"), record["source"]])
-            unmet = []
-            if min(row["worst"].values()) < 0:
-                unmet.append("negative slack")
-            if any(value is None or value < 0 for value in row["gray"].values()):
-                unmet.append("a gray bus check missing or negative")
-            if row["drc"]:
-                unmet.append(f"{row['drc']} router DRC violations")
-            if record["stage"] != "final" or row["routed"] != "every net routed":
-                unmet.append(f"stopped at {record['stage']}, {row['routed']}")
-            if row["unfinished"]:
-                unmet.append(f"unfinished step {' '.join(row['unfinished'])}")
-            if row["failed"]:
-                unmet.append(f"failed step {' '.join(row['failed'])}")
-            if record["hash"] != tree:
-                unmet.append(f"stale, the tree's hash is {tree}")
-            if unmet:
-                notes.append(f"{name}: sign-off not met, {'; '.join(unmet)}")
-                status = max(status, 1)
-            empty = record.get("empty block cells", "none")
-            if empty != "none":
-                notes.append(f"{name}: the GDS leaves the cells of {empty} empty, because only "
-                             "their abstracts were in the build folder")
+    columns = ["unit", "stage", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "cells", "macros",
+               "area um2", "util %", "insertion WC", "insertion BC", "hold buffers", "run time", "peak MB",
+               "hash"]
+    rows, notes = [], []
+    for unit in args.units:
+        unmet = []
+        try:
+            rows.append(unit_row(unit, work, unmet))
+        except (Missing, HashError, OSError) as error:
+            rows.append({"unit": unit})
+            notes.append(f"{unit}: FAIL, {error}")
+        if unmet:
+            notes.append(f"{unit}: FAIL, sign-off not met: {'; '.join(unmet)}")
 
-    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
-    print("slacks in ps as worst/total negative, gray bus slacks worst over both corners")
+    table = [columns] + [[row.get(column, "?") for column in columns] for row in rows]
+    widths = [max(len(line[index]) for line in table) for index in range(len(columns))]
+    print("slacks and clock insertion (min-max at the flops) in ps, per clock as clk_core/clk_fabric")
     for line in table:
         print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
     for note in notes:
         print(note)
-    return status
+    return 1 if notes else 0
 
 
 if __name__ == "__main__":
