@@ -69,7 +69,7 @@ help:
 	@echo "make synth-encoder  one encoder mapped with its units kept and flattened (needs FLOW_HOME)"
 	@echo "make synth-units    synthesis and timing of the two encoder layout units (needs FLOW_HOME)"
 	@echo "make synth-UNIT     synthesis and timing of one unit: enc_front, enc_back or fabric (needs FLOW_HOME)"
-	@echo "make pnr            layout of the two-hart build with both encoder units hardened (needs FLOW_HOME)"
+	@echo "make pnr            layout of the two-hart build, reusing a finished encoder unit run of the same hash (needs FLOW_HOME)"
 	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
