@@ -69,8 +69,9 @@ help:
 	@echo "make synth-encoder  one encoder mapped with its units kept and flattened (needs FLOW_HOME)"
 	@echo "make synth-units    synthesis and timing of the two encoder layout units (needs FLOW_HOME)"
 	@echo "make synth-UNIT     synthesis and timing of one unit: enc_front, enc_back or fabric (needs FLOW_HOME)"
-	@echo "make pnr            layout of the two-hart build, reusing a finished encoder unit run of the same hash (needs FLOW_HOME)"
+	@echo "make pnr            layout of the two-hart build unit by unit: enc_front, enc_back, fabric (needs FLOW_HOME)"
 	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
+	@echo "make pnr-top2       the two-hart build joined through BLOCKS, reusing finished unit runs of the same hash (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
 	@echo "make pnr-report     sign-off table of every layout unit from the build folder, no flow needed"
@@ -465,7 +466,17 @@ pnr-check: flow-home
 # tree's hash and a finished run, and is laid out again otherwise. Every
 # block is checked again, and a failed sign-off does not stop the parent
 # but fails the target.
-pnr: pnr-top2
+# make pnr lays the two-hart build out unit by unit, one unit after the
+# other, because it is past the size that one layout takes. Each unit is
+# laid out again only when its stamp does not name the tree's hash and a
+# finished run, and a unit that fails its sign-off does not stop the next.
+pnr: flow-home
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	exit $$status
+
 
 pnr-top2: flow-home
 	@status=0; \
