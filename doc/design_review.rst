@@ -5,9 +5,8 @@ The plan was checked against the requirements by working concrete cases
 through it. Each finding below came with a failing case, and the plan was
 changed before the RTL was written. The last column names the test or
 run that covers the case. Where a run has not yet been made with the
-present tree, the column names its make target and says
-"(to be measured)", and the case is also in the known-issues list of the
-README.
+present tree, the column says so, and the case is also in the known-issues
+list of the README.
 
 First review
 ------------
@@ -80,7 +79,7 @@ First review
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (698,186 instances, timed at both clocks). make pnr, unit by unit with the present SDC (to be measured)
+     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (698,186 instances, timed at both clocks). make pnr, unit by unit with the present SDC: front end signed off, back end and fabric side not yet (known issues)
 
 Second review
 -------------
@@ -188,17 +187,17 @@ stock flow, in the same way.
      - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
-     - make pnr-link, which reached the parent's floorplan with each block's slow-corner model read at the slow corner and its fast-corner model at the fast corner. make pnr-top2 (to be measured), because neither encoder block has been routed
+     - make pnr-link, which reached the parent's floorplan with each block's slow-corner model read at the slow corner and its fast-corner model at the fast corner. make pnr-top2 not run, because the back end has not been routed
    * - R19
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
-     - make synth-units (front end +312.4 ps, back end +286.0 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check is make pnr-top2 (to be measured)
+     - make synth-units (front end +312.4 ps, back end +286.0 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check, make pnr-top2, has not been run (known issues)
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
-     - make pnr-fabric with the earlier constraints, routed, with every gray bus within its bound in the sign-off text (worst +549.0 ps, the overflow count at the fast corner). With the present SDC (to be measured)
+     - make pnr-fabric with the earlier constraints, routed, with every gray bus within its bound in the sign-off text (worst +549.0 ps, the overflow count at the fast corner). Not yet run with the present SDC (known issues)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
@@ -312,24 +311,24 @@ scope.
      - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops 370 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55.
-     - make pnr-enc_front and make pnr-enc_back, routed, with the hold buffer count in the report (to be measured)
+     - make pnr-enc_front: routed, no DRC violation, 0 hold buffers, setup +152.8 ps (WC), hold +20.4 ps (BC). make pnr-enc_back: 233 hold buffers at the clock tree step (8,527 before), stopped at global routing for time (known issues)
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high
      - Every port delay of a layout unit uses the same flop-level reference, the retire, stall, timebase and reset ports and the fabric's ports included.
-     - make pnr-enc_front, with no hold chains on ``rt_*`` (to be measured)
+     - make pnr-enc_front, with no hold violation after the clock tree and no hold buffer in the routed unit
    * - R25
      - One latency figure for every unit and corner fails. Front-end insertion is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. The reference pin check of the sign-off document shows the arrival following the leaf and ``write_sdc`` keeping the pin.
-     - make pnr-enc_front, make pnr-enc_back and make pnr-fabric with the present SDC, with each unit's insertion per corner in the report (to be measured)
+     - make pnr-report: front end insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) after routing, back end 389 to 471 ps (WC) and 259 to 328 ps (BC) after its clock tree. make pnr-fabric not run with the present SDC (known issues)
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
      - medium
      - Block abstracts are reused only from the same build folder while a stamp of the hash of their sources matches. No flow output is committed, and make pnr-save is removed.
-     - make pnr-top2 after a change to an include file, which lays the block out again (to be measured)
+     - make pnr-top2 not run (known issues). The stamp rules were exercised with a stub flow only
    * - R27
      - The FIFO stores the offered word at the write pointer in every core cycle with room, valid or not, even while its hart is disabled. Gating on the session alone still writes 600 million words a second for a hart that is enabled but filtered, or waiting for its start comparator.
      - medium
      - The store is gated by a FIFO-side flop of the back end's registered idle, which falls several cycles before the packer's first word of an admitted group and rises a cycle after the last.
-     - the FIFO checker's assertion that an enabled hart whose records are all filtered writes nothing to the macro, and every stream and the FIFO proof unchanged (to be measured)
+     - the FIFO checker's assertions (no word offered while the store is gated, no store after two idle cycles), which fire on the ungated store, with the cmp_* and enc_filter_syscall streams unchanged, and make formal-fifo

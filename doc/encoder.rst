@@ -614,24 +614,27 @@ edge at 0. After the clock tree every figure adds the reference leaf's
 insertion at that corner, late for setup and early for hold.
 
 ================================  ===========  =========================  =========================
-check                             before CTS   after CTS, WC              after CTS, BC
+check                             before CTS   after routing, WC          after routing, BC
 ================================  ===========  =========================  =========================
-reference insertion, late         0            (to be measured)           (to be measured)
-reference insertion, early        0            (to be measured)           (to be measured)
+reference insertion, late         0            282.8 ps                   170.0 ps
+reference insertion, early        0            267.0 ps                   160.4 ps
 ``evq_take`` setup arrival        1,083.6 ps   1,083.6 ps + late          1,083.6 ps + late
 ``evq_take`` hold arrival         83.4 ps      83.4 ps + early            83.4 ps + early
 ``me_push`` setup required        583.4 ps     583.4 ps + late            583.4 ps + late
 ``me_push`` hold required         0 ps         early                      early
 ================================  ===========  =========================  =========================
 
-The insertion figures come from ``make pnr-enc_front``. The capturing flop
+The insertion figures come from ``make pnr-enc_front`` (its sign-off check
+prints them). The capturing flop
 of ``evq_take`` and the launching flop of ``me_push`` hang on the same
 tree as the reference leaf, so after the tree each path keeps its 583.4 ps
 less the difference between its own leaf and the reference leaf. An
 input's hold margin likewise stays near the 83.4 ps it had before the
 tree, so no input is expected to need a chain of hold buffers, and the
-hold buffer count of ``make pnr-enc_front`` and ``make pnr-enc_back``
-shows whether that holds (to be measured). Timed from the ideal
+hold buffer count bears it out: ``make pnr-enc_front`` inserted none, and
+``make pnr-enc_back`` 233 at its clock tree step. The front end's flops
+see 255 to 298 ps (WC) and 152 to 182 ps (BC) of insertion after routing,
+so no path loses more than about 30 ps to the choice of leaf. Timed from the ideal
 edge, the input's hold arrival stayed at 83.4 ps while its flop's clock
 arrived 370 to 415 ps late, which asked for about 300 ps of hold buffers
 on every boundary input (Design review, R23 to R25).

@@ -6,8 +6,7 @@ on ASAP7, Verilator, Icarus and SymbiYosys from a clone of the tree. No
 flow output is committed, because the requirements put committed
 netlists, layouts and logs out of scope. Every figure below names the
 make target that measured it, or says that it was measured outside them,
-and a run that has not been made with the present tree is marked
-"(to be measured)".
+and a run that has not been made with the present tree says so.
 
 Layout
 ------
@@ -53,6 +52,29 @@ targets. With an ideal clock the input's arrival was 0, and once the
 clock was propagated it moved to the leaf's insertion, 66.6 ps late and
 63.9 ps early. ``write_sdc`` keeps the reference pin, so every step of the
 flow reads it.
+
+Runs with the present SDC
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-enc_front`` routed the front end with every net routed and no
+router DRC violation. After routing it keeps setup +152.8 ps (WC) and
++381.1 ps (BC) and hold +52.4 ps (WC) and +20.4 ps (BC) in clk_core, and
+its overflow count port keeps 236.2 ps (WC) and 327.9 ps (BC) of its
+gray-bus bound. No hold buffer was inserted, against 12,162 to 12,723 with
+the earlier SDC. It has 43,611 cells at 37.6% utilization (7,402 um2),
+and its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
+insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to
+170.0 ps. Global routing had no overflow, and detailed routing needed
+six passes to reach no violation (13,945 violations after the first). The run took 2 h 44 min with a peak of
+19.0 GB, on a machine shared with proofs and bench builds.
+
+``make pnr-enc_back`` reached its clock tree step with 233 hold buffers
+(8,527 with the earlier SDC). ``make pnr-check UNIT=enc_back STAGE=cts``
+gives setup +90.3 ps (WC) and +296.3 ps (BC), hold +36.5 ps (WC) and
+-1.2 ps (BC, total -2.8 ps) with parasitics estimated from the placement,
+before the repair of the global route step, and insertion of 389 to 471
+ps (WC) and 259 to 328 ps (BC). The run was stopped at global routing
+because the session ended, so the back end has no routed sign-off yet.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -139,8 +161,8 @@ against their bounds. The clk_core figures were setup +53.0 ps (WC) and
 +319.8 ps (BC) and hold +43.5 ps (WC) and +21.3 ps (BC). The clk_fabric
 figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 (WC) and +3.2 ps (BC). The present SDC changes the reference of the
-fabric's port delays too, so this sign-off must be repeated
-(to be measured).
+fabric's port delays too, so this sign-off must be repeated, and it has
+not been in this round (README, known issues).
 
 Both encoder units failed.
 
@@ -350,19 +372,30 @@ blocks, so continuous assignments have no points of their own.
 * funnel order, layout, progress, flush, discard and session start by
   k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
-* mutants M048 (two partitions), M060 and M079, equivalent by eqy.
+* mutants M048 (two partitions), M004, M060 and M079, equivalent by eqy,
+  and M017, M040, M053, M066, M100 and M102, equivalent by SymbiYosys
+  miters of the original and the mutated unit from one reset
+  (``make formal-eqy-m017``, ``make formal-miter-mNNN``);
+* the partial results for M074, M085 and M094 (``make formal-miter-m074``,
+  ``make formal-miter-m085-unit``, ``make formal-miter-m094-lag``) and the
+  FIFO's reset lemma (``make formal-lemma-fifo-reset``).
 
 ``make mutants`` runs every row of the mutant table
-(``dv/mutants/mutants.csv``). It has 91 rows (52 control, 39 data). 75 are
-killed, 3 are equivalent by eqy (M048, M060, M079), 2 are waived (M004,
-M017) and 11 survived (M040, M053, M066, M074, M075, M082, M083, M085,
-M094, M100, M102), each with its reason in the table's note column. The
-eqy proof of M053 fails (``make formal-eqy-m053``, not part of ``make
-formal``). The table's status column holds each row's last result. CI runs
-30 rows (``MUTANT_CI_IDS``): the first killed control row and the first
-killed data row of each unit with a bench of its own or tb-enc, then the
-earliest other killed rows. The whole table takes about two hours of
-processor time.
+(``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
+applied only to a copy of the RTL. The table has 91 rows (52 control, 39
+data). 77 are killed, 10 are proved equivalent (M004, M017, M040, M048,
+M053, M060, M066, M079, M100, M102), 2 are waived (M085, M094) and 2
+survive (M074, M075), each with its reason in the table's note column.
+M082 and M083 are killed by the trigger crossing's fabric reset window
+test (``make unit-regs``), now that the interface specification decides
+which pulses after a fabric reset are carried. The reset tests
+``reset_core_first_access`` and ``reset_core_enable`` were written for
+M074, M075, M085 and M094 and do not kill them. The table's status column
+holds each row's last result. CI runs 30 rows (``MUTANT_CI_IDS``): the
+first killed control row and the first killed data row of each unit with
+a bench of its own or tb-enc, then the earliest other killed rows. The
+whole table takes about two hours of processor time, and its eleven proof
+targets run in ``make formal``.
 
 Measured programs
 -----------------
