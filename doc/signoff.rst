@@ -351,8 +351,8 @@ Coverage, proofs and mutants
 ----------------------------
 
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
-list, with the cover points of the checkers. It reached lines 590 of 591
-(99.8%) and branches 541 of 546 (99.1%). Every one of the 45 cover points
+list, with the cover points of the checkers. It reached lines 591 of 592
+(99.8%) and branches 543 of 548 (99.1%). Every one of the 45 cover points
 is reached, the 14 range points of the configuration sweep among them.
 The packer's pad request against a carry above 24 bytes is reached by the
 packer bench, whose data is merged, so only the macro simulation models
@@ -484,9 +484,12 @@ optimization, and the mutant step takes their results as its unchanged
 runs. ``build/ci_summary.txt`` lists the wall time and processor time of
 each step.
 
-On 8 cores ``.ci/run`` took 1,403 s (23.4 minutes) on a clean clone with
-an empty HOME, of which ``make ci`` took 1,394 s and 9,001 s of processor
-time, and every step passed.
+On 8 cores ``.ci/run`` took about 24 minutes on a clean clone with an
+empty HOME, of which ``make ci`` took 1,433 s and 8,504 s of processor
+time, and every step passed: 74 top-level and encoder runs, 460 model
+tests, every unit bench, the proofs and 30 mutant rows. A global route of
+the back end ran beside it on six threads, so the figure is from a loaded
+machine (load average 13 at the start).
 
 CI on two cores has not been measured in its present form. ``.ci/run``
 under ``taskset -c 0,1`` on a clean clone with an empty HOME, beside a
@@ -495,5 +498,7 @@ for 91 minutes (5,456 s, 10,105 s of processor time) when it was stopped
 in its mutant step, which then ran all 71 rows of fourteen units (24 were
 done). Its test step took 2,525 s and its formal step 3,700 s, and the
 formal step failed on the M040 proof, which has since left ``make
-formal``. CI now runs 30 mutant rows, and the 8-core run needed 9,001 s
-of processor time, about 75 minutes on two busy cores.
+formal``. CI now runs 30 mutant rows, and the 8-core run needed 8,504 s
+of processor time, about 71 minutes on two cores if nothing else runs.
+It was not measured again in this round, because a layout held the
+machine for the whole session.
