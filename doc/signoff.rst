@@ -73,8 +73,12 @@ six passes to reach no violation (13,945 violations after the first). The run to
 gives setup +90.3 ps (WC) and +296.3 ps (BC), hold +36.5 ps (WC) and
 -1.2 ps (BC, total -2.8 ps) with parasitics estimated from the placement,
 before the repair of the global route step, and insertion of 389 to 471
-ps (WC) and 259 to 328 ps (BC). The run was stopped at global routing
-because the session ended, so the back end has no routed sign-off yet.
+ps (WC) and 259 to 328 ps (BC). Global routing then failed after its 30
+extra iterations with an overflow of 10,264 (M2 4,320, M3 3,230, M4
+2,188, M5 526) and 633,042 um of wire. The congested cells lie along the
+input edge, where the ``me_entry`` and ``bp_data`` buses enter, and
+beside the register-file macros, so the back end has no routed sign-off
+yet. This was its first attempt with the present SDC.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
