@@ -3,17 +3,17 @@ Sign-off
 
 The block is signed off by make targets that run the stock OpenROAD flow
 on ASAP7, Verilator, Icarus and SymbiYosys from a clone of the tree. No
-flow output is committed, because the requirements put committed
-netlists, layouts and logs out of scope. Every figure below names the
-make target that measured it, or says that it was measured outside them,
-and a run that has not been made with the present tree says so.
+flow output (netlist, layout or log) is committed, so every run starts
+from the tree. Every figure below names the make target that measured
+it, or says that it was measured outside them, and a run that has not
+been made with the present tree says so.
 
 Layout
 ------
 
 The two-hart build (two harts and a 16 KB buffer) is far past 40,000
 cells, so ``make pnr`` lays it out unit by unit from one config and one
-SDC, as the requirements allow. It runs three units in turn:
+SDC. It runs three units in turn:
 
 * ``make pnr-enc_front``, the encoder front end (``sbt_frontend``,
   ingress to admission) at 600 MHz;
@@ -38,20 +38,20 @@ stopped run.
 ``make pnr-report`` reads the build folder and prints one row for each
 unit, with its slacks, DRC count, cells, utilization, clock insertion at
 each corner, run time and peak memory. It fails on a missing unit, report
-or section. The README's layout table holds its figures. The port delays,
-the floorplan and the block reuse rules are in Encoder microarchitecture,
-section Layout.
+or section. The layout table of Sabang-TE (section Layout) holds its
+figures. The port delays, the floorplan and the block reuse rules are in
+Encoder microarchitecture, section Layout.
 
 Reference pin check
 ~~~~~~~~~~~~~~~~~~~
 
-Every port delay of a layout unit names the clock pin of the unit's first
-flop as its reference pin. The behaviour was checked in OpenSTA on a
-small netlist of three clock buffers driving two flops, outside the make
-targets. With an ideal clock the input's arrival was 0, and once the
-clock was propagated it moved to the leaf's insertion, 66.6 ps late and
-63.9 ps early. ``write_sdc`` keeps the reference pin, so every step of the
-flow reads it.
+Every port delay of a layout unit names as its reference pin the clock pin
+of the unit's first flop of that clock by name, with the macros left out.
+The behaviour was checked in OpenSTA on a small netlist of three clock
+buffers driving two flops, outside the make targets. With an ideal clock
+the input's arrival was 0, and once the clock was propagated it moved to
+the leaf's insertion, 66.6 ps late and 63.9 ps early. ``write_sdc`` keeps
+the reference pin, so every step of the flow reads it.
 
 Runs with the present SDC
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -61,24 +61,26 @@ router DRC violation. After routing it keeps setup +152.8 ps (WC) and
 +381.1 ps (BC) and hold +52.4 ps (WC) and +20.4 ps (BC) in clk_core, and
 its overflow count port keeps 236.2 ps (WC) and 327.9 ps (BC) of its
 gray-bus bound. No hold buffer was inserted, against 12,162 to 12,723 with
-the earlier SDC. It has 43,611 cells at 37.6% utilization (7,402 um2),
-and its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
-insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to
-170.0 ps. Global routing had no overflow, and detailed routing needed
-six passes to reach no violation (13,945 violations after the first). The run took 2 h 44 min with a peak of
-19.0 GB, on a machine shared with proofs and bench builds.
+the earlier SDC. It has 43,611 cells at 37.6% utilization (7,402 um2), and
+its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
+insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to 170.0
+ps. Global routing had no overflow, and detailed routing needed six passes
+to reach no violation (13,945 violations after the first). The run took 2
+h 44 min with a peak of 19.0 GB, on a machine shared with proofs and bench
+builds, so the run time is long.
 
 ``make pnr-enc_back`` reached its clock tree step with 233 hold buffers
-(8,527 with the earlier SDC). ``make pnr-check UNIT=enc_back STAGE=cts``
-gives setup +90.3 ps (WC) and +296.3 ps (BC), hold +36.5 ps (WC) and
--1.2 ps (BC, total -2.8 ps) with parasitics estimated from the placement,
-before the repair of the global route step, and insertion of 389 to 471
-ps (WC) and 259 to 328 ps (BC). Global routing then failed after its 30
-extra iterations with an overflow of 10,264 (M2 4,320, M3 3,230, M4
-2,188, M5 526) and 633,042 um of wire. The congested cells lie along the
-input edge, where the ``me_entry`` and ``bp_data`` buses enter, and
-beside the register-file macros, so the back end has no routed sign-off
-yet. This was its first attempt with the present SDC.
+(8,527 with the earlier SDC), and ``make pnr-report`` showed the run at
+its global route stage with 43,085 cells. ``make pnr-check UNIT=enc_back
+STAGE=cts`` gives setup +90.3 ps (WC) and +296.3 ps (BC), hold +36.5 ps
+(WC) and -1.2 ps (BC, total -2.8 ps) with parasitics estimated from the
+placement, before the repair of the global route step, and insertion of
+389 to 471 ps (WC) and 259 to 328 ps (BC). Global routing then failed
+after its 30 extra iterations with an overflow of 10,264 (M2 4,320, M3
+3,230, M4 2,188, M5 526) and 633,042 um of wire. The congested cells lie
+along the input edge, where the ``me_entry`` and ``bp_data`` buses enter,
+and beside the register-file macros, so the back end has no routed
+sign-off yet. This was its first attempt with the present SDC.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -166,7 +168,7 @@ against their bounds. The clk_core figures were setup +53.0 ps (WC) and
 figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 (WC) and +3.2 ps (BC). The present SDC changes the reference of the
 fabric's port delays too, so this sign-off must be repeated, and it has
-not been in this round (README, known issues).
+not been with the present tree (Sabang-TE, section Known issues).
 
 Both encoder units failed.
 
@@ -367,12 +369,16 @@ blocks, so continuous assignments have no points of their own.
 
 * the FIFO crossing, unbounded by PDR at clock ratios 0.5 to 2 with both
   resets free, bounded to 36 steps over 0.4 to 2.5, and its cover of a
-  reset of either domain between two deliveries;
+  reset of either domain between two deliveries. An unbounded run over
+  0.4 to 2.5 was undecided after 30 minutes, and the cover needs 57
+  steps, past the 36 of the bounded run, so at the ends of the range that
+  case is left to the reset tests;
 * the timestamp crossing (monotonic, never ahead of the source, at most 5
-  core cycles behind), the trigger crossing (each pulse delivered once
-  within 5 fabric cycles, across resets of either side) and the overflow
-  count (bounded, 30 steps), each over its ratio range by a tick-ratio
-  monitor;
+  core cycles behind), the trigger crossing (no pulse raised or repeated
+  by a reset of either side, and after a fabric reset every pulse from
+  core edge 19 on delivered within 5 fabric cycles and none at edges 1 to
+  11) and the overflow count (bounded, 30 steps), each over its ratio
+  range by a tick-ratio monitor;
 * funnel order, layout, progress, flush, discard and session start by
   k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
@@ -390,6 +396,15 @@ applied only to a copy of the RTL. The table has 91 rows (52 control, 39
 data). 77 are killed, 10 are proved equivalent (M004, M017, M040, M048,
 M053, M060, M066, M079, M100, M102), 2 are waived (M085, M094) and 2
 survive (M074, M075), each with its reason in the table's note column.
+M074 and M075 change the back end's idle and clear flops only in the
+first cycle after a core reset. The reset tests survive them with the
+sink of the unchanged design, and the partial proofs (``make
+formal-miter-m074``, ``make formal-lemma-fifo-reset``) stop short of the
+FIFO's read side and of the back end under those inputs. The waived rows
+differ only in outcomes that no legal test can tell apart: M085 in a
+timestamp of a cycle in which no hart can trace, and M094 in a reset
+bridge that comes up one cycle later, within the restart bound. Each row
+gives its proof and reason.
 M082 and M083 are killed by the trigger crossing's fabric reset window
 test (``make unit-regs``), now that the interface specification decides
 which pulses after a fabric reset are carried. The reset tests
@@ -400,6 +415,19 @@ first killed control row and the first killed data row of each unit with
 a bench of its own or tb-enc, then the earliest other killed rows. The
 whole table takes about two hours of processor time, and its eleven proof
 targets run in ``make formal``.
+
+Top-level test limits
+---------------------
+
+``enable_midloop`` traces harts 0 to 4 only. With seed 15 (``make test
+TEST=enable_midloop SEED=15``) hart 7 is enabled at core cycle 5,675,
+after its last group at 4,110, and the programs of harts 5 and 6 also end
+before their enables.
+
+Each ``cmp_*`` run of the CI list (``make test``) spends 85 to 93% of its
+simulated time reading a 36 to 64 KB sink image back through the APB
+window, at about 6 fabric cycles a word with every encoder and checker
+evaluated, so each takes 11 to 46 s of processor time.
 
 Measured programs
 -----------------
@@ -432,8 +460,8 @@ are Spike's own ``--log-commits`` output and no QEMU conversion is needed.
 installs Spike into ``build/tools/`` on first use. Spike calls ``dtc``
 (Debian package ``device-tree-compiler``) at every start.
 
-The commands of the requirements are run from the repository root in this
-form::
+The flow from a program to a decoded sink runs from the repository root
+in this form::
 
    make progs commits
    python3 dv/scripts/commits.py --spike build/tools/spike/riscv/data/bin/spike -o interp.commits build/prog/interp_switch.elf
@@ -442,7 +470,7 @@ form::
    make test TEST=debugger_bringup SEED=45
    python3 model/sbt_model.py decode --elf build/prog/interp_switch.elf --trace build/tb/debugger_bringup_45/sink.bin --check interp.commits
 
-The second line replaces ``spike --isa=rv64gcv --log-commits
+The second line stands in for ``spike --isa=rv64gcv --log-commits
 prog/interp.elf 2> interp.commits``. ``dv/scripts/commits.py`` runs
 exactly that Spike command (with ``-p1``) and keeps the log from the ELF
 entry point to the store to ``tohost``. Spike's own log begins with five
@@ -462,14 +490,14 @@ the sink of ``debugger_bringup``, whose hart 0 replays the whole of
 another hart.
 
 ``debugger_bringup`` brings the block up over the APB BFM into system
-memory with the debugger sequence of the requirements::
+memory with this debugger sequence::
 
    wr SBT_SINK_BASE 0x8_0000_0000; wr SBT_SINK_SIZE 0x0100_0000
    wr SBT_HART_CFG[0..7] VA=48 BMAP=32 JTC=16 RAS=32
    wr SBT_SYNC_PER 4096; wr SBT_CTRL EN|SINK_AXI|WRAP
    ... wr SBT_CTRL FLUSH; poll SBT_STATUS.IDLE; rd SBT_SINK_WPTR
 
-HART_EN resets with one bit set for each present hart (interface
+HART_EN resets with one bit set for each present hart (Interface
 specification, section Registers), so the sequence traces every hart
 without a write of HART_EN. Every hart replays one program whole, and
 each hart's stream is compared with the model byte for byte and decoded.
@@ -504,5 +532,5 @@ done). Its test step took 2,525 s and its formal step 3,700 s, and the
 formal step failed on the M040 proof, which has since left ``make
 formal``. CI now runs 30 mutant rows, and the 8-core run needed 8,504 s
 of processor time, about 71 minutes on two cores if nothing else runs.
-It was not measured again in this round, because a layout held the
-machine for the whole session.
+It has not been measured again with the present tree, because the
+measurement needs an otherwise idle machine and a layout run held it.
