@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was checked against the requirements by working concrete cases
-through it. Each finding below came with a failing case, and the plan was
-changed before the RTL was written. The last column names the test or
-run that covers the case. Where a run has not yet been made with the
-present tree, the column says so, and the case is also in the known-issues
-list of the README.
+The design was checked by working concrete cases through it. Each row
+below is a fault shown by a failing case, and the design was fixed before
+the RTL of that part was written, except in the closure review, which
+read the landed RTL. The last column names the test or run that covers
+the case. Where a run has not yet been made with the present
+tree, the column says so, and the case is also among the known issues
+(Sabang-TE, section Known issues).
 
 First review
 ------------
@@ -21,7 +22,7 @@ First review
      - fix
      - covered by
    * - R1
-     - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles of the plan, and a 21 to 24 byte sync never fits a 16-byte carry.
+     - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles first allowed, and a 21 to 24 byte sync never fits a 16-byte carry.
      - high
      - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. The packet format states the largest group.
      - largest_group and enc_largest_group, both passing in the CI list
@@ -129,8 +130,9 @@ Review of the encoder storage revision
 
 The first encoder build mapped to about 307,000 cells, so the event queue
 and the back end were redesigned around a narrow main entry and a barrier
-queue, as Encoder microarchitecture (Main entry, Barrier payload) describes. The revised plan was reviewed in the
-same way before the RTL was changed.
+queue, as Encoder microarchitecture (sections Main entry and Barrier
+payload) describes. The revised design was reviewed in the same way
+before the RTL was changed.
 
 .. list-table::
    :header-rows: 1
@@ -167,12 +169,12 @@ same way before the RTL was changed.
      - A group with no traced record and no barrier takes no credit and is never dropped, and every sync point lands on the first traced block at or after it.
      - enc_filter_syscall, passing in the CI list
 
-Review of the timing closure and layout plan
---------------------------------------------
+Review of timing closure and layout
+-----------------------------------
 
-After the encoder met its cell budgets, the plan for timing closure and
-layout was reviewed against the requirements, the flow files and the
-stock flow, in the same way.
+After the encoder met its cell budgets, the approach to timing closure
+and layout was reviewed in the same way, against the sign-off rules, the
+flow files and the stock flow.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +199,7 @@ stock flow, in the same way.
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
-     - make pnr-fabric with the earlier constraints, routed, with every gray bus within its bound in the sign-off text (worst +549.0 ps, the overflow count at the fast corner). Not yet run with the present SDC (known issues)
+     - make pnr-fabric with the earlier constraints, routed, with every gray bus within its bound in Sign-off (worst +549.0 ps, the overflow count at the fast corner). Not yet run with the present SDC (known issues)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
@@ -213,9 +215,9 @@ Closure review
 --------------
 
 Once the block was built, the landed RTL, benches, proofs and mutant
-table were read against the requirements once more. Each row below is a
-case that the design or its verification did not yet handle, with the
-change and the run that now covers it.
+table were read once more against the specification and the sign-off
+rules. Each row below is a case that the design or its verification did
+not yet handle, with the change and the run that now covers it.
 
 .. list-table::
    :header-rows: 1
@@ -252,10 +254,10 @@ change and the run that now covers it.
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39 and gls-fabric-axi), streams equal to the model and reset flops known
    * - C6
-     - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz, and it ran on while the core clock was stopped.
+     - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
-     - The tick is derived from the core clock of each test and holds while the clock is stopped, and a bench checker fails any run that breaks the limit.
-     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped and every other top-level and encoder test, passing in the CI list with the timebase checker on
+     - The tick is derived from the core clock of each test, and a bench checker fails any run that breaks the limit while clk_core runs. The timebase runs on while clk_core is stopped, as an SoC timebase does, and a code held across a stop is not judged.
+     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped, core_clock_stop and every other top-level and encoder test, passing in the CI list with the timebase checker on
    * - C7
      - CI took 33 minutes on 8 cores with fixed job counts, so on a 2-core machine it would have run close to its limit.
      - medium
@@ -293,10 +295,9 @@ Review of the layout constraints and FIFO write power
 Both encoder units failed layout with the earlier constraints, and the
 fabric unit wrote its FIFO macro on every core cycle. The revised port
 delays, layout results and FIFO write gating were reviewed in the same
-way, against the requirements, the SDC, the FIFO and the layout reports of
-the failed runs. The review also dropped the committed flow results,
-because the requirements put committed netlists, layouts and logs out of
-scope.
+way, against the SDC, the FIFO and the layout reports of the failed
+runs. The review also removed the committed flow results, because no
+netlist, layout or log is kept in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +311,7 @@ scope.
    * - R23
      - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops 370 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
-     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55.
+     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55 (the back end now at 30%, with its macros fenced on the output side).
      - make pnr-enc_front: routed, no DRC violation, 0 hold buffers, setup +152.8 ps (WC), hold +20.4 ps (BC). make pnr-enc_back: 233 hold buffers at the clock tree step (8,527 before), then global routing failed with an overflow of 10,264 at its input edge and macros (known issues)
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
@@ -320,7 +321,7 @@ scope.
    * - R25
      - One latency figure for every unit and corner fails. Front-end insertion is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
-     - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. The reference pin check of the sign-off document shows the arrival following the leaf and ``write_sdc`` keeping the pin.
+     - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
      - make pnr-report: front end insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) after routing, back end 389 to 471 ps (WC) and 259 to 328 ps (BC) after its clock tree. make pnr-fabric not run with the present SDC (known issues)
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
