@@ -569,10 +569,12 @@ Port delays
 
 Every port delay of a layout unit is taken from the clock as it reaches
 that unit's own flops, not from the ideal edge at the port. This holds for
-the boundary ports, the retire, stall and timebase ports, the resets and
-the fabric's ports alike. The flops on the far side of a port see a clock
-tree of matching depth, so a unit's own insertion is common to both ends
-of a boundary path and is charged to neither side.
+the boundary ports, the retire, stall and timebase ports, an encoder
+unit's core reset and the fabric's ports alike. The fabric side releases
+both resets through synchronizers, so its reset ports are false paths.
+The flops on the far side of a port see a clock tree of matching depth,
+so a unit's own insertion is common to both ends of a boundary path and
+is charged to neither side.
 
 ``set_input_delay`` and ``set_output_delay`` therefore name a reference
 pin (``-reference_pin``), the clock pin of the unit's first flop by name,
@@ -599,9 +601,10 @@ The driver's and the receiver's 65% cover the period and leave 30% for
 top-level wire and the difference between the two units' insertion. The
 insertion differs by corner and by unit (the fabric's clk_core tree is
 shallower than an encoder unit's), so one fixed latency figure would not
-do. The maximum delays of the gray buses still ignore clock latency. The
-unit's report prints its insertion at each corner, so the difference
-between units can be read against the 30%.
+do. The maximum delays between the two clocks and to a gray output port
+still ignore clock latency. The unit's report prints its insertion at
+each corner, so the difference between units can be read against the
+30%.
 
 The two paths below are a boundary input and a boundary output of the
 front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
@@ -654,6 +657,12 @@ The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
   inputs on the left and bottom edges, the configuration and controls on
   the top edge and the outputs on the right edge. The front end's outputs
   therefore face the back end's inputs.
+
+The back end overrides the utilization with 30% and fences its sixteen
+register-file macros on the output side, a channel short of the right
+edge (``syn/blocks/sbt_enc_back/config.mk``). Left to the macro placer,
+they formed a wall along the input edge, where the front end's wires
+enter, and global routing overflowed there.
 
 Block reuse
 ~~~~~~~~~~~

@@ -580,7 +580,10 @@ Resets
 Both resets are asserted asynchronously and released through a
 synchronizer, so each domain leaves reset two of its cycles after its
 reset input rises. A reset of one domain never reaches the logic of the
-other asynchronously.
+other asynchronously, with one exception. The fabric reset clears the
+source half of the trigger crossing asynchronously and is released on
+``clk_core`` (see Trigger), so that a core reset cannot lose a pulse in
+flight.
 
 A core-domain reset alone clears every encoder and both halves of every
 FIFO, discarding the data in them. The registers keep their values. While
