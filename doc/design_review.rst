@@ -311,7 +311,7 @@ netlist, layout or log is kept in the repository.
    * - R23
      - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops 370 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
-     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55 (the back end now at 30%, with its macros fenced on the output side).
+     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55 (the back end now at 30%, with its macros placed by hand on the output side).
      - make pnr-enc_front: routed, no DRC violation, 0 hold buffers, setup +152.8 ps (WC), hold +20.4 ps (BC). make pnr-enc_back: 233 hold buffers at the clock tree step (8,527 before), then global routing failed with an overflow of 10,264 at its input edge and macros (known issues)
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.

@@ -658,11 +658,13 @@ The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
   the top edge and the outputs on the right edge. The front end's outputs
   therefore face the back end's inputs.
 
-The back end overrides the utilization with 30% and fences its sixteen
-register-file macros on the output side, a channel short of the right
-edge (``syn/blocks/sbt_enc_back/config.mk``). Left to the macro placer,
-they formed a wall along the input edge, where the front end's wires
-enter, and global routing overflowed there.
+The back end overrides the utilization with 30% and places its sixteen
+register-file macros by hand (``syn/blocks/sbt_enc_back/macros.tcl``) in
+four columns of four on the output side, pins facing the logic, with
+channels between the rows and a 15 um strip before the right edge. Left
+to the macro placer, they formed a wall along the input edge, where the
+front end's wires enter, and global routing overflowed there. The
+placer's fence is no way around that, because it bounds the cells too.
 
 Block reuse
 ~~~~~~~~~~~
