@@ -45,7 +45,7 @@ $(eval $(call fragment,formal/formal.mk,formal-fifo))
 FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   $(shell sed -n 's/^\(formal-[A-Za-z0-9_-]*\)[ \t]*:.*/\1/p' formal/formal.mk 2>/dev/null))
 
-.PHONY: help ci lint test elab formal mutants mutants-ci coverage cells format format-check FORCE \
+.PHONY: help ci lint lint-registers test elab formal mutants mutants-ci coverage cells format format-check FORCE \
   synth synth-units pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
@@ -178,7 +178,11 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall +1364-2005ext+v --top-module $(TOP)
 SLANG_LINT_FLAGS := --top $(TOP) -Wextra -Wconversion -Werror --error-limit=0 \
   --map-keyword-version '1364-2005+.../*.v' $(addprefix --waiver-file ,$(SLANG_WAIVERS))
 
-lint: $(addprefix lint-,$(BUILDS)) format-check
+lint: $(addprefix lint-,$(BUILDS)) format-check lint-registers
+
+# The register header and include are generated from the CSV.
+lint-registers:
+	$(PYTHON) include/gen_regs.py --check
 
 lint-%: $(SIM_LIST)
 	@mkdir -p $(LINT_DIR)

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import argparse
 import csv
 import pathlib
 import sys
@@ -78,9 +79,11 @@ def verilog_include(registers):
 
 
 def main():
+    parser = argparse.ArgumentParser(description="Writes the C header and Verilog include from sbt_regs.csv.")
+    parser.add_argument("--check", action="store_true", help="fail if a generated file differs, write nothing")
+    check = parser.parse_args().check
     registers = load()
     targets = {C_OUT: c_header(registers), V_OUT: verilog_include(registers)}
-    check = "--check" in sys.argv[1:]
     stale = []
     for path, text in targets.items():
         if check:
