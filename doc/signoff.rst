@@ -475,7 +475,8 @@ prog/interp.elf 2> interp.commits``. ``dv/scripts/commits.py`` runs
 exactly that Spike command (with ``-p1``) and keeps the log from the ELF
 entry point to the store to ``tohost``. Spike's own log begins with five
 boot ROM instructions that are not in the ELF and ends in the halt loop,
-so the decoder cannot check against it. The programs are rv64gc code, and
+so a stream encoded from it cannot be decoded (the decoder stops with no
+code at 0x1000). The programs are rv64gc code, and
 their logs are the same under ``--isa=rv64gcv`` and ``--isa=rv64gc``.
 
 ``encode`` prints the instruction count, the stream bytes and the bits per
@@ -485,9 +486,10 @@ builds ``tb_top`` (2.5 to 7 minutes with ``JOBS=2`` on a shared 8-core
 machine, depending on its load). ``bmap_straddle`` drives synthetic groups
 rather than a program, so its sink is compared with the model byte for
 byte but cannot be decoded against an ELF. The decode is therefore run on
-the sink of ``debugger_bringup``, whose hart 0 replays the whole of
-``interp_switch`` (54,052 PCs, all checked), and ``--hart`` selects
-another hart.
+the sink of ``debugger_bringup``, whose hart 0 replays ``interp_switch``.
+The decoder checks 54,036 of its 54,052 PCs, because the first two groups
+retire inside the enable window and are not traced, and ``--hart``
+selects another hart.
 
 ``debugger_bringup`` brings the block up over the APB BFM into system
 memory with this debugger sequence::
