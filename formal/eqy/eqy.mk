@@ -176,13 +176,21 @@ $(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eq
 
 FORMAL_TARGETS += formal-miter-m094-lag
 
-# M074 drops the reset of the back end's idle flop. The unit miter removes
-# the queues and the back end, which see the same inputs in both copies,
-# and shows that back_idle differs only while the core reset lasts and in
-# the first cycle after it. The FIFO reset lemma below shows that the FIFO
-# ignores back_idle there. The same difference reaches the FIFO through
-# enc_idle, which the lemma does not cover, so the row is not proved.
-$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+# M074 drops the reset of the back end's idle flop. The miter holds both
+# copies of the back-end unit and of the FIFO that reads its idle directly
+# and through enc_idle, with the two clocks as load enables. The queues and
+# the back end see the same inputs in both copies and are removed. The
+# gate's idle differs only until the first core edge out of reset, and the
+# busy flag that it sets for one cycle reaches the read side only while the
+# write side's up level there is low, so every FIFO output matches gold.
+# Its synchronizers choose a late bit's value from the input alone, so
+# twins that sample the same input resolve alike even where they sampled
+# different values earlier.
+FORMAL_MITER_M074_SRC := formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v \
+  formal/eqy/sbt_enc_m07_ram.v formal/eqy/sbt_enc_m07_sync.v formal/common/sbt_clock_enable_map.v \
+  rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_ram_2c.v rtl/fabric/sbt_enc_fifo.v
+
+$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,$(FORMAL_MITER_M074_SRC),rtl/encoder/sbt_enc_back.v,sbt_enc_back))
 
 # FIFO RESET LEMMA
 # Two copies of the unchanged FIFO from one reset, whose write valid, data,
