@@ -192,6 +192,21 @@ FORMAL_MITER_M074_SRC := formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_en
 
 $(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,$(FORMAL_MITER_M074_SRC),rtl/encoder/sbt_enc_back.v,sbt_enc_back))
 
+# M075 resets the unit's delayed fabric reset to 1, so the back end of the
+# gate alone is cleared at the first core edge out of reset. The back task
+# holds both copies of the unit with the queues removed and shows that
+# every output matches gold at every step, with the pipeline registers that
+# gold loads in that edge matching again one stage an edge once both copies
+# leave the clears that follow. Its inputs in the first two edges are those
+# that the FIFO reset lemma proves and the queue task shows for the queues.
+# The back task closes by induction over two steps with bitwuzla, in about
+# seven minutes. Yices did not finish it within the time limit.
+FORMAL_MITER_M075_SRC := formal/eqy/sbt_enc_back_m075_miter.sv formal/eqy/sbt_enc_back_m075_queues.sv \
+  rtl/encoder/sbt_evq.v rtl/encoder/sbt_bq.v rtl/lib/sbt_ram_rf.v rtl/lib/sim/fakeregfile_64x64.v \
+  $(FORMAL_MITER_BACKEND_RTL)
+
+$(eval $(call miter_proof,m075,M075,formal/eqy/sbt_enc_back_m075.sby,$(FORMAL_MITER_M075_SRC),rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+
 # FIFO RESET LEMMA
 # Two copies of the unchanged FIFO from one reset, whose write valid, data,
 # entry flag and back-end idle may differ while the core reset lasts and
@@ -228,4 +243,4 @@ FORMAL_TARGETS += formal-lemma-fifo-reset
 # The difference task covers that cycle.
 $(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
 
-FORMAL_TARGETS += formal-miter-m074 formal-miter-m085-unit
+FORMAL_TARGETS += formal-miter-m074 formal-miter-m075 formal-miter-m085-unit
