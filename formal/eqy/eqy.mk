@@ -221,3 +221,44 @@ FORMAL_TARGETS += formal-lemma-fifo-reset
 $(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
 
 FORMAL_TARGETS += formal-miter-m074 formal-miter-m085-unit
+
+# The full proof takes the mutated timebase and the unit that reads it, the
+# front end, with its barrier queue. The front end samples time_count on
+# every cycle and carries it four stages to the queue, and nothing else reads
+# it. Every flop of both copies is asserted equal, apart from the timestamp
+# stages, which may differ only while the control stage beside them is empty,
+# and the queue's macro pins match at every step. The flop list is taken
+# from the elaborated units by a helper script before the proof runs.
+FORMAL_MITER_M085_DIR := $(FORMAL_EQY_DIR)/miter-m085
+FORMAL_MITER_M085_RTL := rtl/lib/sbt_sync_cell.v rtl/encoder/sbt_timebase.v rtl/encoder/sbt_frontend.v \
+  rtl/encoder/sbt_ingress.v rtl/encoder/sbt_filter.v rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v \
+  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_bq.v rtl/lib/sbt_ram_rf.v \
+  rtl/lib/sim/fakeregfile_64x64.v
+FORMAL_MITER_M085_SRC := formal/eqy/sbt_frontend_m085.sby formal/eqy/sbt_frontend_m085_miter.sv \
+  formal/eqy/sbt_frontend_m085_pairs.py
+
+.PHONY: formal-miter-m085
+
+formal-miter-m085: $(FORMAL_MITER_M085_SRC) $(FORMAL_MITER_M085_RTL) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_MITER_M085_DIR)
+	@mkdir -p $(FORMAL_MITER_M085_DIR)/gold $(FORMAL_MITER_M085_DIR)/gate
+	@cp $(FORMAL_MITER_M085_RTL) $(FORMAL_MITER_M085_DIR)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M085 --out $(FORMAL_MITER_M085_DIR)/gate > /dev/null
+	@sed 's/^module sbt_timebase (/module sbt_timebase_gate (/' $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase.v \
+	  > $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase_gate.v
+	@grep -q '^module sbt_timebase_gate (' $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase_gate.v \
+	  || { echo "formal-miter-m085: FAIL, the gate module was not renamed"; exit 1; }
+	@cp -r rtl/include $(FORMAL_MITER_M085_DIR)/include
+	@cp formal/eqy/sbt_frontend_m085.sby formal/eqy/sbt_frontend_m085_miter.sv $(FORMAL_MITER_M085_DIR)/
+	@$(PYTHON) formal/eqy/sbt_frontend_m085_pairs.py --rtl $(FORMAL_MITER_M085_DIR)/gold \
+	  --include $(FORMAL_MITER_M085_DIR)/include --out $(FORMAL_MITER_M085_DIR)/sbt_frontend_m085_pairs.svh \
+	  > $(FORMAL_MITER_M085_DIR)/pairs.log 2>&1 \
+	  || { echo "formal-miter-m085: FAIL, no flop list"; cat $(FORMAL_MITER_M085_DIR)/pairs.log; exit 1; }
+	@start=$$(date +%s); \
+	cd $(FORMAL_MITER_M085_DIR) && sby -j 1 -f sbt_frontend_m085.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-m085: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-miter-m085
