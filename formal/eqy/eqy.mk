@@ -176,6 +176,46 @@ $(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eq
 
 FORMAL_TARGETS += formal-miter-m094-lag
 
+# The FIFO task takes the whole FIFO with both bridges mutated, on both
+# clocks at any ratio from 0.4 to 2.5 and any phase, with an idle encoder
+# and inputs that change only after an edge of their own clock. It covers a
+# difference at hart_enable, fifo_done and ovf_count after a short reset of
+# one domain alone, so the lag reaches the ports that STATUS.IDLE, OVF_COUNT
+# and the restart are read from. The target passes when all three are
+# reached, which shows the row is not equivalent at the fabric.
+FORMAL_MITER_M094_DIR := $(FORMAL_EQY_DIR)/miter-m094
+FORMAL_MITER_M094_RTL := rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_ram_2c.v \
+  rtl/fabric/sbt_enc_fifo.v
+FORMAL_MITER_M094_SRC := formal/eqy/sbt_fifo_m094.sby formal/eqy/sbt_fifo_m094_miter.sv \
+  formal/eqy/fakeregfile_m094.v formal/common/sbt_tick_ratio.sv formal/common/sbt_clock_enable_map.v \
+  formal/common/sbt_sync_cell_meta.v
+
+.PHONY: formal-miter-m094
+
+formal-miter-m094: $(FORMAL_MITER_M094_SRC) $(FORMAL_MITER_M094_RTL) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_MITER_M094_DIR)
+	@mkdir -p $(FORMAL_MITER_M094_DIR)/gold $(FORMAL_MITER_M094_DIR)/gate
+	@cp $(FORMAL_MITER_M094_RTL) $(FORMAL_MITER_M094_DIR)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M094 --out $(FORMAL_MITER_M094_DIR)/gate > /dev/null
+	@sed 's/^module sbt_reset_bridge (/module sbt_reset_bridge_gate (/' \
+	  $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge.v > $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge_gate.v
+	@sed -e 's/^module sbt_enc_fifo (/module sbt_enc_fifo_gate (/' \
+	  -e 's/^  sbt_reset_bridge u_\(wr\|rd\)_bridge (/  sbt_reset_bridge_gate u_\1_bridge (/' \
+	  rtl/fabric/sbt_enc_fifo.v > $(FORMAL_MITER_M094_DIR)/gate/sbt_enc_fifo_gate.v
+	@grep -q '^module sbt_reset_bridge_gate (' $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge_gate.v \
+	  && [ $$(grep -c '^  sbt_reset_bridge_gate u_' $(FORMAL_MITER_M094_DIR)/gate/sbt_enc_fifo_gate.v) -eq 2 ] \
+	  || { echo "formal-miter-m094: FAIL, the gate modules were not renamed"; exit 1; }
+	@cp -r rtl/include $(FORMAL_MITER_M094_DIR)/include
+	@cp $(FORMAL_MITER_M094_SRC) $(FORMAL_MITER_M094_DIR)/
+	@start=$$(date +%s); \
+	cd $(FORMAL_MITER_M094_DIR) && sby -j 1 -f sbt_fifo_m094.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-m094: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'unreached|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-miter-m094
+
 # M074 drops the reset of the back end's idle flop. The unit miter removes
 # the queues and the back end, which see the same inputs in both copies,
 # and shows that back_idle differs only while the core reset lasts and in
