@@ -176,6 +176,7 @@ $(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eq
 
 FORMAL_TARGETS += formal-miter-m094-lag
 
+<<<<<<< HEAD
 # M074 drops the reset of the back end's idle flop. The miter holds both
 # copies of the back-end unit and of the FIFO that reads its idle directly
 # and through enc_idle, with the two clocks as load enables. The queues and
@@ -206,6 +207,55 @@ FORMAL_MITER_M075_SRC := formal/eqy/sbt_enc_back_m075_miter.sv formal/eqy/sbt_en
   $(FORMAL_MITER_BACKEND_RTL)
 
 $(eval $(call miter_proof,m075,M075,formal/eqy/sbt_enc_back_m075.sby,$(FORMAL_MITER_M075_SRC),rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+=======
+# The FIFO task takes the whole FIFO with both bridges mutated, on both
+# clocks at any ratio from 0.4 to 2.5 and any phase, with an idle encoder
+# and inputs that change only after an edge of their own clock. It covers a
+# difference at hart_enable, fifo_done and ovf_count after a short reset of
+# one domain alone, so the lag reaches the ports that STATUS.IDLE, OVF_COUNT
+# and the restart are read from. The target passes when all three are
+# reached, which shows the row is not equivalent at the fabric.
+FORMAL_MITER_M094_DIR := $(FORMAL_EQY_DIR)/miter-m094
+FORMAL_MITER_M094_RTL := rtl/lib/sbt_reset_sync.v rtl/lib/sbt_reset_bridge.v rtl/lib/sbt_ram_2c.v \
+  rtl/fabric/sbt_enc_fifo.v
+FORMAL_MITER_M094_SRC := formal/eqy/sbt_fifo_m094.sby formal/eqy/sbt_fifo_m094_miter.sv \
+  formal/eqy/fakeregfile_m094.v formal/common/sbt_tick_ratio.sv formal/common/sbt_clock_enable_map.v \
+  formal/common/sbt_sync_cell_meta.v
+
+.PHONY: formal-miter-m094
+
+formal-miter-m094: $(FORMAL_MITER_M094_SRC) $(FORMAL_MITER_M094_RTL) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_MITER_M094_DIR)
+	@mkdir -p $(FORMAL_MITER_M094_DIR)/gold $(FORMAL_MITER_M094_DIR)/gate
+	@cp $(FORMAL_MITER_M094_RTL) $(FORMAL_MITER_M094_DIR)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M094 --out $(FORMAL_MITER_M094_DIR)/gate > /dev/null
+	@sed 's/^module sbt_reset_bridge (/module sbt_reset_bridge_gate (/' \
+	  $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge.v > $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge_gate.v
+	@sed -e 's/^module sbt_enc_fifo (/module sbt_enc_fifo_gate (/' \
+	  -e 's/^  sbt_reset_bridge u_\(wr\|rd\)_bridge (/  sbt_reset_bridge_gate u_\1_bridge (/' \
+	  rtl/fabric/sbt_enc_fifo.v > $(FORMAL_MITER_M094_DIR)/gate/sbt_enc_fifo_gate.v
+	@grep -q '^module sbt_reset_bridge_gate (' $(FORMAL_MITER_M094_DIR)/gate/sbt_reset_bridge_gate.v \
+	  && [ $$(grep -c '^  sbt_reset_bridge_gate u_' $(FORMAL_MITER_M094_DIR)/gate/sbt_enc_fifo_gate.v) -eq 2 ] \
+	  || { echo "formal-miter-m094: FAIL, the gate modules were not renamed"; exit 1; }
+	@cp -r rtl/include $(FORMAL_MITER_M094_DIR)/include
+	@cp $(FORMAL_MITER_M094_SRC) $(FORMAL_MITER_M094_DIR)/
+	@start=$$(date +%s); \
+	cd $(FORMAL_MITER_M094_DIR) && sby -j 1 -f sbt_fifo_m094.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-m094: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'unreached|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-miter-m094
+
+# M074 drops the reset of the back end's idle flop. The unit miter removes
+# the queues and the back end, which see the same inputs in both copies,
+# and shows that back_idle differs only while the core reset lasts and in
+# the first cycle after it. The FIFO reset lemma below shows that the FIFO
+# ignores back_idle there. The same difference reaches the FIFO through
+# enc_idle, which the lemma does not cover, so the row is not proved.
+$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
+>>>>>>> wt-proof85
 
 # FIFO RESET LEMMA
 # Two copies of the unchanged FIFO from one reset, whose write valid, data,
@@ -244,3 +294,44 @@ FORMAL_TARGETS += formal-lemma-fifo-reset
 $(eval $(call miter_proof,m085-unit,M085,formal/eqy/sbt_timebase_m085.sby,formal/eqy/sbt_timebase_m085_miter.sv,rtl/encoder/sbt_timebase.v rtl/lib/sbt_sync_cell.v,sbt_timebase))
 
 FORMAL_TARGETS += formal-miter-m074 formal-miter-m075 formal-miter-m085-unit
+
+# The full proof takes the mutated timebase and the unit that reads it, the
+# front end, with its barrier queue. The front end samples time_count on
+# every cycle and carries it four stages to the queue, and nothing else reads
+# it. Every flop of both copies is asserted equal, apart from the timestamp
+# stages, which may differ only while the control stage beside them is empty,
+# and the queue's macro pins match at every step. The flop list is taken
+# from the elaborated units by a helper script before the proof runs.
+FORMAL_MITER_M085_DIR := $(FORMAL_EQY_DIR)/miter-m085
+FORMAL_MITER_M085_RTL := rtl/lib/sbt_sync_cell.v rtl/encoder/sbt_timebase.v rtl/encoder/sbt_frontend.v \
+  rtl/encoder/sbt_ingress.v rtl/encoder/sbt_filter.v rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v \
+  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_bq.v rtl/lib/sbt_ram_rf.v \
+  rtl/lib/sim/fakeregfile_64x64.v
+FORMAL_MITER_M085_SRC := formal/eqy/sbt_frontend_m085.sby formal/eqy/sbt_frontend_m085_miter.sv \
+  formal/eqy/sbt_frontend_m085_pairs.py
+
+.PHONY: formal-miter-m085
+
+formal-miter-m085: $(FORMAL_MITER_M085_SRC) $(FORMAL_MITER_M085_RTL) $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_MITER_M085_DIR)
+	@mkdir -p $(FORMAL_MITER_M085_DIR)/gold $(FORMAL_MITER_M085_DIR)/gate
+	@cp $(FORMAL_MITER_M085_RTL) $(FORMAL_MITER_M085_DIR)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id M085 --out $(FORMAL_MITER_M085_DIR)/gate > /dev/null
+	@sed 's/^module sbt_timebase (/module sbt_timebase_gate (/' $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase.v \
+	  > $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase_gate.v
+	@grep -q '^module sbt_timebase_gate (' $(FORMAL_MITER_M085_DIR)/gate/sbt_timebase_gate.v \
+	  || { echo "formal-miter-m085: FAIL, the gate module was not renamed"; exit 1; }
+	@cp -r rtl/include $(FORMAL_MITER_M085_DIR)/include
+	@cp formal/eqy/sbt_frontend_m085.sby formal/eqy/sbt_frontend_m085_miter.sv $(FORMAL_MITER_M085_DIR)/
+	@$(PYTHON) formal/eqy/sbt_frontend_m085_pairs.py --rtl $(FORMAL_MITER_M085_DIR)/gold \
+	  --include $(FORMAL_MITER_M085_DIR)/include --out $(FORMAL_MITER_M085_DIR)/sbt_frontend_m085_pairs.svh \
+	  > $(FORMAL_MITER_M085_DIR)/pairs.log 2>&1 \
+	  || { echo "formal-miter-m085: FAIL, no flop list"; cat $(FORMAL_MITER_M085_DIR)/pairs.log; exit 1; }
+	@start=$$(date +%s); \
+	cd $(FORMAL_MITER_M085_DIR) && sby -j 1 -f sbt_frontend_m085.sby > sby.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-m085: $$result in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$status
+
+FORMAL_TARGETS += formal-miter-m085
