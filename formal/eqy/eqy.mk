@@ -176,7 +176,6 @@ $(eval $(call miter_proof,m094-lag,M094,formal/eqy/sbt_bridge_m094.sby,formal/eq
 
 FORMAL_TARGETS += formal-miter-m094-lag
 
-<<<<<<< HEAD
 # M074 drops the reset of the back end's idle flop. The miter holds both
 # copies of the back-end unit and of the FIFO that reads its idle directly
 # and through enc_idle, with the two clocks as load enables. The queues and
@@ -207,7 +206,7 @@ FORMAL_MITER_M075_SRC := formal/eqy/sbt_enc_back_m075_miter.sv formal/eqy/sbt_en
   $(FORMAL_MITER_BACKEND_RTL)
 
 $(eval $(call miter_proof,m075,M075,formal/eqy/sbt_enc_back_m075.sby,$(FORMAL_MITER_M075_SRC),rtl/encoder/sbt_enc_back.v,sbt_enc_back))
-=======
+
 # The FIFO task takes the whole FIFO with both bridges mutated, on both
 # clocks at any ratio from 0.4 to 2.5 and any phase, with an idle encoder
 # and inputs that change only after an edge of their own clock. It covers a
@@ -248,14 +247,6 @@ formal-miter-m094: $(FORMAL_MITER_M094_SRC) $(FORMAL_MITER_M094_RTL) $(FORMAL_EQ
 
 FORMAL_TARGETS += formal-miter-m094
 
-# M074 drops the reset of the back end's idle flop. The unit miter removes
-# the queues and the back end, which see the same inputs in both copies,
-# and shows that back_idle differs only while the core reset lasts and in
-# the first cycle after it. The FIFO reset lemma below shows that the FIFO
-# ignores back_idle there. The same difference reaches the FIFO through
-# enc_idle, which the lemma does not cover, so the row is not proved.
-$(eval $(call miter_proof,m074,M074,formal/eqy/sbt_enc_back_m074.sby,formal/eqy/sbt_enc_back_m074_miter.sv formal/eqy/sbt_enc_back_stubs.v,rtl/encoder/sbt_enc_back.v,sbt_enc_back))
->>>>>>> wt-proof85
 
 # FIFO RESET LEMMA
 # Two copies of the unchanged FIFO from one reset, whose write valid, data,
