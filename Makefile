@@ -75,7 +75,7 @@ help:
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
 	@echo "make pnr-report     sign-off table of every layout unit from the build folder, no flow needed"
-	@echo "make gls            gate-level replays of the encoder and fabric netlists in Icarus (needs FLOW_HOME)"
+	@echo "make gls            gate-level replays of the encoder units and the fabric in Icarus, routed where laid out (needs FLOW_HOME)"
 	@echo "make clean          remove build/"
 
 # CI

@@ -33,7 +33,8 @@ GLS_MACRO_MODELS := rtl/lib/sim/fakeregfile_64x64.v rtl/lib/sim/fakeregfile_128x
 # sbt_encoder around netlists of its two layout units, each the routed
 # netlist of make pnr-enc_front or make pnr-enc_back when the build folder
 # has it and otherwise the synthesized one. The default is units once both
-# routed netlists are there.
+# routed netlists are there. The fabric runs take the same two unit
+# netlists for each hart in either mode.
 GLS_BLOCK_RESULTS := $(BUILD_DIR)/syn/results/asap7
 GLS_ROUTED_FRONT := $(GLS_BLOCK_RESULTS)/sbt_sbt_frontend/top2/6_final.v
 GLS_ROUTED_BACK := $(GLS_BLOCK_RESULTS)/sbt_sbt_enc_back/top2/6_final.v
@@ -46,6 +47,49 @@ GLS_BACK_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_BACK)),$(GLS_ROUTED_BACK),$(GLS_
 GLS_ENCODER_LIST := rtl/sbt_encoder.f
 GLS_ENCODER_WRAPPER = $(shell grep -l '^module sbt_encoder\b' \
   $$(sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(GLS_ENCODER_LIST)))
+GLS_INSTANCE_OF = $(if $(GLS_ENCODER_WRAPPER),$(shell awk '$$1 == "$(1)" { print $$2 }' \
+  $(GLS_ENCODER_WRAPPER)))
+GLS_FRONT_INSTANCE = $(call GLS_INSTANCE_OF,sbt_frontend)
+GLS_BACK_INSTANCE = $(call GLS_INSTANCE_OF,sbt_enc_back)
+
+# NETLIST KINDS
+# A unit counts as routed only when its netlist is the routed one of this
+# build folder and the stamp beside it names a finished layout of the
+# tree's hash, because a layout of older RTL keeps its 6_final.v until the
+# unit is laid out again. A build copies each netlist and records its
+# kind, and every result line names the kinds, so only a run on the three
+# routed netlists reads as the routed sign-off. The call takes the unit,
+# the netlist, the routed netlist of the build folder and the target.
+GLS_HASH = $(PYTHON) scripts/pnr_hash.py --work $(abspath $(BUILD_DIR)/syn)
+define GLS_NETLIST_KIND
+source=$(2); routed=$(3); \
+if [ "$$(realpath -m $$source)" = "$$(realpath -m $$routed)" ]; then \
+  tree=$$($(GLS_HASH) $(1)) || { echo "FAIL: $(4) cannot hash the tree's $(1) unit"; exit 1; }; \
+  stamp="no stamp"; \
+  if [ -f $$(dirname $$routed)/pnr_hash.txt ]; then \
+    stamp="stamp $$(cat $$(dirname $$routed)/pnr_hash.txt)"; \
+  fi; \
+  if [ "$$stamp" = "stamp $$tree finished" ]; then \
+    kind=routed; \
+  else \
+    kind=stale; \
+    echo "$(4): the routed $(1) netlist $$routed is not from a finished layout of the tree's" \
+      "hash $$tree ($$stamp), so it does not count as routed"; \
+  fi; \
+elif [ -s $$routed ]; then \
+  kind=substitute; \
+  echo "$(4): $(1) from $$source as given, in place of the routed netlist $$routed"; \
+else \
+  case $$source in \
+  */1_2_yosys.v) kind=synthesized;; \
+  *) kind=substitute;; \
+  esac; \
+  echo "$(4): no routed $(1) netlist $$routed, so the run falls back to the $$kind netlist $$source"; \
+fi
+endef
+
+# The result line's account of the netlists that a build recorded.
+GLS_KINDS = $$(awk '{ printf "%s%s %s", (NR > 1 ? ", " : ""), $$1, $$2 }' $(1)/netlists.txt)
 
 # REPLAY
 # The first encoder run is the fabric runs' sv48 replay with the FIFO always
@@ -70,8 +114,10 @@ GLS_AXI_GROUPS ?= 2000
 GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
 GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
-GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v, \
-  $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(GLS_TOP_LIST)))
+GLS_RTL_OF = $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(1))
+GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v \
+  $(filter-out $(GLS_ENCODER_WRAPPER),$(call GLS_RTL_OF,$(GLS_ENCODER_LIST))), \
+  $(call GLS_RTL_OF,$(GLS_TOP_LIST)))
 GLS_AXI_SLAVE := dv/tb/common/sbt_tb_axi_slave.sv
 
 .PHONY: gls gls-encoder gls-encoder-build gls-encoder-sv48 gls-encoder-sv39 \
@@ -85,6 +131,10 @@ gls-fabric: gls-fabric-buffer gls-fabric-axi
 
 GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
   || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
+GLS_WRAPPER_CHECK = test -n "$(GLS_ENCODER_WRAPPER)" \
+  || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
+  test -n "$(GLS_FRONT_INSTANCE)" -a -n "$(GLS_BACK_INSTANCE)" \
+  || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }
 
 # ENCODER BUILD
 # The reset check covers the flops of both units in units mode.
@@ -99,28 +149,28 @@ gls-encoder-build: flow-home
 	    || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }; \
 	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_BOTH),(set by GLS_ENCODER_MODE),(the build folder lacks the routed netlist of a unit))," \
 	    "encoder netlist $(GLS_ENCODER_NETLIST)"; \
+	  case $(GLS_ENCODER_NETLIST) in \
+	  */1_2_yosys.v) kind=synthesized;; \
+	  *) kind=substitute;; \
+	  esac; \
+	  echo "encoder_flat $$kind $(GLS_ENCODER_NETLIST)" > $(GLS_ENCODER_DIR)/netlists.txt; \
 	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; rtl=;; \
 	units) \
-	  for source in $(GLS_FRONT_SOURCE) $(GLS_BACK_SOURCE); do \
-	    test -s $$source || { echo "FAIL: no unit netlist $$source (make synth-units)"; exit 1; }; \
-	  done; \
 	  netlists=; \
-	  for unit in front:$(GLS_FRONT_SOURCE) back:$(GLS_BACK_SOURCE); do \
-	    name=$${unit%%:*}; source=$${unit#*:}; \
-	    case $$source in \
-	    */6_final.v) kind=routed;; \
-	    *) kind=synthesized;; \
-	    esac; \
+	  for unit in front:enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
+	    back:enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK); do \
+	    name=$${unit%%:*}; rest=$${unit#*:}; layout=$${rest%%:*}; rest=$${rest#*:}; \
+	    $(call GLS_NETLIST_KIND,$$layout,$${rest%%:*},$${rest#*:},gls-encoder); \
+	    test -s $$source || { echo "FAIL: no unit netlist $$source (make synth-units)"; exit 1; }; \
 	    cp $$source $(GLS_ENCODER_DIR)/$$name.v; \
+	    echo "$$layout $$kind $$source" >> $(GLS_ENCODER_DIR)/netlists.txt; \
 	    echo "gls-encoder: units mode, $$name end from the $$kind netlist $$source"; \
 	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$name.v"; \
 	  done; \
-	  test -n "$(GLS_ENCODER_WRAPPER)" || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
-	  front=$$(sed -n 's/^ *sbt_frontend *\([a-z_0-9]*\) *($$/\1/p' $(GLS_ENCODER_WRAPPER)); \
-	  back=$$(sed -n 's/^ *sbt_enc_back *\([a-z_0-9]*\) *($$/\1/p' $(GLS_ENCODER_WRAPPER)); \
-	  test -n "$$front" -a -n "$$back" \
-	    || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }; \
-	  scopes="dut.$$front dut.$$back"; rtl=$(GLS_ENCODER_WRAPPER);; \
+	  $(GLS_WRAPPER_CHECK); \
+	  $(PYTHON) dv/gls/gls_clocks.py --netlist enc_front=$(GLS_ENCODER_DIR)/front.v \
+	    enc_back=$(GLS_ENCODER_DIR)/back.v || exit 1; \
+	  scopes="dut.$(GLS_FRONT_INSTANCE) dut.$(GLS_BACK_INSTANCE)"; rtl=$(GLS_ENCODER_WRAPPER);; \
 	*) echo "FAIL: GLS_ENCODER_MODE must be flat or units"; exit 1;; \
 	esac; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) --netlist $$netlists \
@@ -162,8 +212,8 @@ define GLS_ENCODER_RUN
 	  --cfg $$run/hart0.json --trace $$run/sink_changed.bin --hart 0" > $$run/changed.cmd; \
 	$(PYTHON) dv/tb/common/expect_mismatch.py $$run/changed.cmd > $$run/changed.log 2>&1 \
 	  || { cat $$run/changed.log; echo "FAIL: gls-encoder $(1) compare passed a changed byte"; exit 1; }; \
-	echo "PASS: gls-encoder $(1) ($(GLS_ENCODER_MODE)), $$(grep -c '^G' $$run/hart0.drv) groups of $(2)," \
-	  "simulation $$((simulated - start)) s, changed byte found"
+	echo "PASS: gls-encoder $(1) ($(GLS_ENCODER_MODE): $(call GLS_KINDS,$(GLS_ENCODER_DIR)))," \
+	  "$$(grep -c '^G' $$run/hart0.drv) groups of $(2), simulation $$((simulated - start)) s, changed byte found"
 endef
 
 gls-encoder-sv48: gls-encoder-build $(TB_DIR)/retire/$(GLS_PROG).rt
@@ -175,17 +225,33 @@ gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 # FABRIC BUILD
 # The fabric netlist is sbt_fabric synthesized at two harts, so it takes no
 # parameters. A copy of sbt_top without the parameter override of u_fabric
-# joins it to the RTL encoders, and the bench builds sbt_top at two harts.
+# joins it to the two encoders, each the RTL wrapper sbt_encoder around the
+# unit netlists that the units mode takes, and the bench builds sbt_top at
+# two harts. The reset check covers the fabric and all four unit instances.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
+GLS_FABRIC_UNITS = enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
+  enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK) fabric:$(GLS_FABRIC_NETLIST):$(GLS_ROUTED_FABRIC)
+GLS_FABRIC_NETLISTS = $(addprefix $(GLS_FABRIC_DIR)/,fabric.v enc_front.v enc_back.v)
+GLS_FABRIC_SCOPES = dut.u_fabric $(foreach hart,0 1,\
+  dut.g_hart[$(hart)].u_encoder.$(GLS_FRONT_INSTANCE) dut.g_hart[$(hart)].u_encoder.$(GLS_BACK_INSTANCE))
+
 gls-fabric-build: flow-home
-	@echo "gls-fabric: netlist $(GLS_FABRIC_NETLIST)$(if $(filter $(GLS_ROUTED_FABRIC),$(GLS_FABRIC_NETLIST)), (routed), (synthesized))"
-	@test -s "$(GLS_FABRIC_NETLIST)" \
-	  || { echo "FAIL: no fabric netlist $(GLS_FABRIC_NETLIST) (make synth-fabric)"; exit 1; }
 	@$(GLS_CELL_CHECK)
 	@rm -rf $(GLS_FABRIC_DIR)
 	@mkdir -p $(GLS_FABRIC_DIR)
 	@start=$$(date +%s); \
+	$(GLS_WRAPPER_CHECK); \
+	for unit in $(GLS_FABRIC_UNITS); do \
+	  name=$${unit%%:*}; rest=$${unit#*:}; \
+	  $(call GLS_NETLIST_KIND,$$name,$${rest%%:*},$${rest#*:},gls-fabric); \
+	  test -s $$source || { echo "FAIL: no $$name netlist $$source (make synth-$$name)"; exit 1; }; \
+	  cp $$source $(GLS_FABRIC_DIR)/$$name.v; \
+	  echo "$$name $$kind $$source" >> $(GLS_FABRIC_DIR)/netlists.txt; \
+	  echo "gls-fabric: $$name from the $$kind netlist $$source"; \
+	done; \
+	$(PYTHON) dv/gls/gls_clocks.py \
+	  --netlist $(foreach unit,enc_front enc_back fabric,$(unit)=$(GLS_FABRIC_DIR)/$(unit).v) || exit 1; \
 	sed -e '/^ *sbt_fabric #($$/,/^ *) u_fabric ($$/c\  sbt_fabric u_fabric (' rtl/sbt_top.v \
 	  > $(GLS_FABRIC_DIR)/sbt_top_gls.v; \
 	grep -q '^  sbt_fabric u_fabric ($$' $(GLS_FABRIC_DIR)/sbt_top_gls.v \
@@ -196,21 +262,23 @@ gls-fabric-build: flow-home
 	  && ! grep -q 'isunknown' $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv \
 	  || { echo "FAIL: the unknown check of $(GLS_AXI_SLAVE) was not found to rewrite"; exit 1; }; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) \
-	  --netlist $(GLS_FABRIC_NETLIST) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
-	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $(GLS_FABRIC_NETLIST) \
-	  --scope dut.u_fabric -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
+	  --netlist $(GLS_FABRIC_NETLISTS) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
+	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) \
+	  --netlist $(GLS_FABRIC_DIR)/fabric.v $(foreach hart,0 1,$(wordlist 2,3,$(GLS_FABRIC_NETLISTS))) \
+	  --scope $(GLS_FABRIC_SCOPES) -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
 	  dv/gls/sbt_gls_tb_pkg.sv $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv $(GLS_FABRIC_TB) \
 	  dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
-	  $(GLS_CELL_MODELS) $(GLS_FABRIC_DIR)/physical_cells.v $(GLS_FABRIC_NETLIST) \
+	  $(GLS_CELL_MODELS) $(GLS_FABRIC_DIR)/physical_cells.v $(GLS_FABRIC_NETLISTS) \
 	  > $(GLS_FABRIC_DIR)/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GLS_FABRIC_DIR)/build.log | tail -20; echo "FAIL: gls-fabric build"; exit 1; }; \
 	echo "gls-fabric: build $$(( $$(date +%s) - start )) s"
 
 # FABRIC RUNS
 # A run takes its name, group count, plusargs, configuration overrides and,
-# for the AXI run, how far from the end of the session the failing burst is. The streams are compared even when the
-# simulation reported an error, so that one run gives both results.
+# for the AXI run, how far from the end of the session the failing burst
+# is. The streams are compared even when the simulation reported an error,
+# so that one run gives both results.
 define GLS_FABRIC_RUN
 	@test $(words $(GLS_FABRIC_PROGS)) -eq 2 || { echo "FAIL: GLS_FABRIC_PROGS needs one program a hart"; exit 1; }
 	@run=$(GLS_FABRIC_DIR)/$(1); \
@@ -258,7 +326,13 @@ define GLS_FABRIC_RUN
 	echo "gls-fabric $(1): streams match the model, changed byte found, simulation" \
 	  "$$((simulated - start)) s"; \
 	test $$simulation = pass || exit 1; \
-	echo "PASS: gls-fabric $(1), $(2) groups a hart of $(GLS_FABRIC_PROGS)"
+	if [ "$$(awk '$$2 == "routed"' $(GLS_FABRIC_DIR)/netlists.txt | wc -l)" -eq 3 ]; then \
+	  echo "PASS: gls-fabric $(1) on the routed netlists of enc_front, enc_back and fabric," \
+	    "$(2) groups a hart of $(GLS_FABRIC_PROGS)"; \
+	else \
+	  echo "PASS: gls-fabric $(1) ($(call GLS_KINDS,$(GLS_FABRIC_DIR)), so not the routed sign-off)," \
+	    "$(2) groups a hart of $(GLS_FABRIC_PROGS)"; \
+	fi
 endef
 
 gls-fabric-buffer: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))

@@ -88,7 +88,8 @@ module tb_gls_fabric;
   endgenerate
 
   // DUT
-  // sbt_top with RTL encoders and the fabric side as a netlist.
+  // sbt_top with each encoder's two layout units and the fabric side as
+  // netlists.
   reg [SBT_FAB_APB_ADDR_W-1:0] paddr = 0;
   reg psel = 1'b0;
   reg penable = 1'b0;
@@ -158,7 +159,7 @@ module tb_gls_fabric;
   endtask
 
   // RESET FLOPS
-  // The list of the netlist's flops with an asynchronous reset or set pin
+  // The list of the netlists' flops with an asynchronous reset or set pin
   // is made at build time.
   `include "reset_flops.svh"
   `include "sbt_gls_reset_check.svh"
