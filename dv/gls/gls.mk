@@ -45,8 +45,8 @@ GLS_ENCODER_MODE ?= $(if $(GLS_ROUTED_BOTH),units,flat)
 GLS_FRONT_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_FRONT)),$(GLS_ROUTED_FRONT),$(GLS_SYN_FRONT))
 GLS_BACK_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_BACK)),$(GLS_ROUTED_BACK),$(GLS_SYN_BACK))
 GLS_ENCODER_LIST := rtl/sbt_encoder.f
-GLS_ENCODER_WRAPPER = $(shell grep -l '^module sbt_encoder\b' \
-  $$(sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(GLS_ENCODER_LIST)))
+GLS_RTL_OF = $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(1))
+GLS_ENCODER_WRAPPER = $(shell grep -l '^module sbt_encoder\b' $(call GLS_RTL_OF,$(GLS_ENCODER_LIST)))
 GLS_INSTANCE_OF = $(if $(GLS_ENCODER_WRAPPER),$(shell awk '$$1 == "$(1)" { print $$2 }' \
   $(GLS_ENCODER_WRAPPER)))
 GLS_FRONT_INSTANCE = $(call GLS_INSTANCE_OF,sbt_frontend)
@@ -114,7 +114,6 @@ GLS_AXI_GROUPS ?= 2000
 GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
 GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
-GLS_RTL_OF = $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(1))
 GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v \
   $(filter-out $(GLS_ENCODER_WRAPPER),$(call GLS_RTL_OF,$(GLS_ENCODER_LIST))), \
   $(call GLS_RTL_OF,$(GLS_TOP_LIST)))
