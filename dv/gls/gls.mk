@@ -227,6 +227,9 @@ gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 # joins it to the two encoders, each the RTL wrapper sbt_encoder around the
 # unit netlists that the units mode takes, and the bench builds sbt_top at
 # two harts. The reset check covers the fabric and all four unit instances.
+# The cells have no delay, so a path from a unit with fewer clock tree
+# levels into one with more can take no cycle. The build prints the levels
+# of each unit so that such a race can be told from a design fault.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
 GLS_FABRIC_UNITS = enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
