@@ -515,8 +515,9 @@ pnr-link: flow-home
 
 # SIGN-OFF REPORTS
 # pnr-report prints one row for each layout unit from the build folder
-# alone. gls runs the synthesized netlists in Icarus (needs FLOW_HOME for
-# the cell models).
+# alone. gls runs the routed netlists of the build folder in Icarus, or the
+# synthesized ones where a unit has no finished layout of this tree, and
+# says which (needs FLOW_HOME for the cell models).
 .PHONY: pnr-report
 
 pnr-report:
