@@ -49,7 +49,7 @@ FORMAL_ALL := $(sort formal-fifo $(FORMAL_TARGETS) \
   synth synth-units pnr flow-home clean $(UNIT_TARGETS) $(FORMAL_ALL)
 
 help:
-	@echo "make ci             lint, test, elab, coverage, formal and 30 mutant rows (MUTANT_CI_IDS)"
+	@echo "make ci             lint, test, elab, coverage, formal and every mutant row"
 	@echo "make lint           Verilator -Wall and slang on every shipped build, Verible format check"
 	@echo "make format-check   the Verible format check alone"
 	@echo "make format         Verible formatting of rtl/ and dv/ in place"
@@ -109,6 +109,25 @@ CI_AFTER_mutants-ci := units
 # The mutants are off the longest path, so they yield the processor to the
 # proofs and the bench builds whenever a tool runs more threads than slots.
 CI_NICE_mutants-ci := nice -n 10
+# The mutant step's line in the summary carries the runner's counts.
+CI_NOTE_mutants-ci = sed -n 's/^mutants: //p' $(CI_DIR)/mutants-ci.log | tail -1
+
+# COMPILER CACHE
+# Every Verilator build compiles through ccache when it is installed, into
+# the build folder. Paths are hashed relative to the checkout, so a mutant
+# copy, which inherits these settings, reuses the checkout's objects and
+# compiles only the files that its fault changed.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+# A unit bench built on one job is otherwise a single translation unit. The
+# DFG pass renumbers its temporaries after almost any change, and they sit
+# in the class header that every file of the bench includes.
+UNIT_CACHE_FLAGS := --output-groups 0 -fno-dfg
 
 ci:
 	@rm -rf $(CI_DIR)
@@ -139,7 +158,8 @@ ci-step-%:
 	times > $(CI_DIR)/$*.cpu; \
 	cpu=$$(awk 'END { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
 	  printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $(CI_DIR)/$*.cpu); \
-	printf '%-12s %-5s %5d s %6d s cpu\n' $* $$result $$seconds $$cpu > $(CI_DIR)/$*.time; \
+	note=$$($(or $(CI_NOTE_$*),true)); \
+	printf '%-12s %-5s %5d s %6d s cpu%s\n' $* $$result $$seconds $$cpu "$${note:+  $$note}" > $(CI_DIR)/$*.time; \
 	echo "ci: $* $$result in $$seconds s, $$cpu s cpu (log $(CI_DIR)/$*.log)"; \
 	if [ $$result = FAIL ]; then tail -30 $(CI_DIR)/$*.log; fi
 
@@ -240,9 +260,10 @@ formal: formal-fifo $(filter-out formal-fifo,$(FORMAL_ALL))
 # The runner takes a slot of the job server for each mutant, so MUTANT_JOBS
 # only bounds it when make runs without -j. In CI each copy builds on one
 # slot, and the unit tests' results stand in for the unchanged runs, which
-# leaves tb-enc as the one baseline that the runner makes itself.
+# leaves tb-enc and the tb-run tests as the baselines that the runner makes
+# itself. CI runs every row of the table, and the compiler cache keeps each
+# copy's build to the files that its fault changed.
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_UNITS ?= bmap packer addr axi queues funnel ras former jtc encoder backend sync frontend regs
 MUTANT_JOBS ?= $(CI_CORES)
 MUTANT_MAKE_ARGS ?=
 MUTANT_BASELINES ?=
@@ -250,23 +271,8 @@ MUTANT_RUN = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --table $(MU
   $(if $(MUTANT_BASELINES),--baseline-results $(MUTANT_BASELINES)) \
   $(if $(strip $(MUTANT_MAKE_ARGS)),--make-args $(MUTANT_MAKE_ARGS))
 
-mutants:
+mutants mutants-ci:
 	+$(MUTANT_RUN)
-
-# CI runs the requirements' 30 rows, because the whole table takes about
-# two hours of processor time: the first killed control row and the first
-# killed data row of each unit of MUTANT_UNITS (the jump-target cache has no
-# killed data row), then the earliest other killed rows. make mutants runs
-# every row, and the table's status column holds each row's last result.
-MUTANT_CI_IDS ?= M001 M005 M006 M009 M011 M014 M016 M019 M031 M034 M027 M028 M035 M037 M041 \
-  M043 M047 M021 M025 M038 M054 M064 M069 M070 M072 M080 M081 M002 M003 M007
-
-mutants-ci:
-ifeq ($(strip $(MUTANT_UNITS)),)
-	@echo "mutants-ci: skipped, MUTANT_UNITS lists no unit whose own tests pass yet"
-else
-	+$(MUTANT_RUN) $(addprefix --id ,$(MUTANT_CI_IDS))
-endif
 
 # COVERAGE
 # dv/tb/tests.mk builds the benches with coverage counters when COVERAGE=1

@@ -330,7 +330,7 @@ def make_copy(folder, row=None, line=None):
 
 
 def run_test(folder, test, timeout, log_path, make_args):
-    """Exit status of the test, or None after the wall-clock limit."""
+    """Exit status of the test, or None after the wall-clock limit, and its processor time."""
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     environment["BUILD_DIR"] = "build"
@@ -338,12 +338,22 @@ def run_test(folder, test, timeout, log_path, make_args):
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    expired = []
+    timer = threading.Timer(timeout, lambda: expired.append(os.killpg(process.pid, signal.SIGKILL)))
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return None if expired else process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def bench_written(folder, since):
+    """Whether the copy's build wrote an executable, which a failed compile or link does not."""
+    for parent, _, names in os.walk(os.path.join(folder, "build")):
+        for path in (os.path.join(parent, name) for name in names):
+            if os.path.isfile(path) and os.access(path, os.X_OK) and os.path.getmtime(path) >= since:
+                return True
+    return False
 
 
 def table_problems(rows):
@@ -396,7 +406,7 @@ def command_run(args):
         pool.submit(on_slot, job, value).add_done_callback(finish)
 
     def mutant(row):
-        start, line = time.time(), locate(row)
+        start, line, cpu = time.time(), locate(row), 0.0
         if row["test"] in failed:
             status = "no-baseline"
         elif line is None:
@@ -405,51 +415,65 @@ def command_run(args):
             folder = os.path.join(WORK, row["id"])
             make_copy(folder, row, line)
             log_path = os.path.join(logs, row["id"] + ".log")
-            code = run_test(folder, row["test"], budgets[row["test"]], log_path, args.make_args)
+            code, cpu = run_test(folder, row["test"], budgets[row["test"]], log_path, args.make_args)
             with open(log_path, errors="replace") as handle:
-                built = not BUILD_ERROR.search(handle.read())
+                built = not BUILD_ERROR.search(handle.read()) and bench_written(folder, start)
             status = "timeout" if code is None else "survived" if code == 0 else "killed" if built \
                 else "build-error"
             if not args.keep:
                 shutil.rmtree(folder)
-        print("%-5s %-8s %-22s %-12s %5.0f s  %s:%s" % (row["id"], row["unit"], row["operator"], status,
-                                                        time.time() - start, row["file"], line or row["line"]),
-              flush=True)
-        results[row["id"]] = (status, line, time.time() - start)
+        print("%-5s %-8s %-22s %-12s %5.0f s %5.0f s cpu  %s:%s" % (
+            row["id"], row["unit"], row["operator"], status, time.time() - start, cpu, row["file"],
+            line or row["line"]), flush=True)
+        results[row["id"]] = (status, line, time.time() - start, cpu)
 
-    # The mutants of a test are queued once its baseline is known, and are
-    # reported as no-baseline when it failed.
-    def baseline(test):
-        tag = re.sub(r"\W+", "_", test)
-        folder = os.path.join(WORK, "baseline_" + tag)
-        log_path = os.path.join(logs, "baseline_%s.log" % tag)
-        start = time.time()
-        try:
-            make_copy(folder)
-            code = run_test(folder, test, args.baseline_timeout, log_path, args.make_args)
-            if code == 0:
-                accept(test, time.time() - start, "")
-            else:
-                failed.add(test)
-                print("baseline %-32s FAIL (%s), see %s" % (test, "time-out" if code is None else "exit %s" % code,
-                                                           os.path.relpath(log_path, ROOT)), flush=True)
-        except Exception:
-            failed.add(test)
-            raise
-        finally:
-            if not args.keep:
-                shutil.rmtree(folder, ignore_errors=True)
-            for row in selected:
-                if row["test"] == test:
-                    launch(mutant, row)
+    def queue_mutants(test):
+        for row in selected:
+            if row["test"] == test:
+                launch(mutant, row)
+
+    # Baselines that start with the same make target share one unchanged
+    # copy, so that each bench is built there once: the first test builds
+    # it, and the others then run side by side. The mutants of a test are
+    # queued once its baseline is known, and are reported as no-baseline
+    # when it failed, or as error when the copy could not be made.
+    def baselines(chain):
+        folder = os.path.join(WORK, "baseline_" + re.sub(r"\W+", "_", chain[0].split()[0]))
+        users = [len(chain)]
+
+        def baseline(test):
+            log_path = os.path.join(logs, "baseline_%s.log" % re.sub(r"\W+", "_", test))
+            start, code = time.time(), "error"
+            try:
+                code, _ = run_test(folder, test, args.baseline_timeout, log_path, args.make_args)
+            finally:
+                if code == 0:
+                    accept(test, time.time() - start, "")
+                else:
+                    failed.add(test)
+                    print("baseline %-32s FAIL (%s), see %s" % (
+                        test, "time-out" if code is None else "exit %s" % code, os.path.relpath(log_path, ROOT)),
+                        flush=True)
+                queue_mutants(test)
+                with idle:
+                    users[0] -= 1
+                    last = users[0] == 0
+                if last and not args.keep:
+                    shutil.rmtree(folder, ignore_errors=True)
+
+        make_copy(folder)
+        baseline(chain[0])
+        for test in chain[1:]:
+            launch(baseline, test)
 
     # A test that the calling make has just run on the checkout left
     # NAME.pass with its seconds, or NAME.fail, and is not run again on an
     # unchanged copy, because a copy differs from the checkout only in its
-    # RTL. The other baselines run first, top-level tests ahead, and the
-    # mutants of the slowest shared tests start first.
+    # RTL. The other baselines run first, top-level tests ahead and the test
+    # with the most rows first in its copy, and the mutants of the slowest
+    # shared tests start first.
     tests = sorted({row["test"] for row in selected})
-    own = []
+    chains = {}
     for test in tests:
         result = os.path.join(args.baseline_results or "", re.sub(r"\W+", "_", test))
         if args.baseline_results and os.path.exists(result + ".pass"):
@@ -459,9 +483,10 @@ def command_run(args):
             failed.add(test)
             print("baseline %-32s FAIL (shared), see %s" % (test, os.path.relpath(result + ".fail", ROOT)))
         else:
-            own.append(test)
-    for test in sorted(own, key=lambda test: (not test.startswith("tb"), test)):
-        launch(baseline, test)
+            chains.setdefault(test.split()[0], []).append(test)
+    for target in sorted(chains, key=lambda target: (not target.startswith("tb"), target)):
+        launch(baselines, sorted(chains[target], key=lambda test: -sum(row["test"] == test for row in selected)))
+    own = [test for chain in chains.values() for test in chain]
     shared = [row for row in selected if row["test"] not in own]
     for row in sorted(shared, key=lambda row: -budgets.get(row["test"], 0)):
         launch(mutant, row)
@@ -473,29 +498,34 @@ def command_run(args):
     # A row that the table lists as a survivor, or as equivalent or waived,
     # fails the run only when its result changes. Any other row fails it
     # unless it is killed.
+    outcome = {row["id"]: results.get(row["id"], ("error", None, 0.0, 0.0)) for row in selected}
     with open(os.path.join(WORK, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "test", "result", "seconds", "line"])
+        writer.writerow(["id", "unit", "test", "result", "seconds", "cpu", "line"])
         for row in selected:
-            status, line, seconds = results.get(row["id"], ("error", None, 0.0))
-            writer.writerow([row["id"], row["unit"], row["test"], status, "%.0f" % seconds, line or ""])
-    outcome = {row["id"]: results.get(row["id"], ("error", None, 0.0))[0] for row in selected}
-    known = [row for row in selected if outcome[row["id"]] == "survived" and row["status"] == "survived"]
-    bad = [row for row in selected if outcome[row["id"]] != "killed"
-           and not (outcome[row["id"]] == "survived" and row["status"] in ACCEPTED + ("survived",))]
-    for row in known:
-        print("known survivor %s (%s), listed in the known issues" % (row["id"], row["unit"]))
-    print("mutants: %d run, %d killed, %d known survivors, %d not accepted" % (
-        len(selected), sum(1 for status in outcome.values() if status == "killed"), len(known), len(bad)))
+            status, line, seconds, cpu = outcome[row["id"]]
+            writer.writerow([row["id"], row["unit"], row["test"], status, "%.0f" % seconds, "%.0f" % cpu, line or ""])
+    kinds = {}
+    for row in selected:
+        status = outcome[row["id"]][0]
+        known = status == "survived" and row["status"] in ACCEPTED + ("survived",)
+        kinds[row["id"]] = row["status"] if known else status if status == "killed" else "other"
+        if known and row["status"] == "survived":
+            print("known survivor %s (%s), listed in the known issues" % (row["id"], row["unit"]))
+        elif kinds[row["id"]] == "other":
+            print("not accepted %s (%s): %s, the table says %s" % (row["id"], row["unit"], status, row["status"]))
+    counts = [sum(kind == name for kind in kinds.values())
+              for name in ("killed", "equivalent", "waived", "survived", "other")]
+    print("mutants: %d rows, %d killed, %d equivalent, %d waived, %d survived, %d other" % (len(selected), *counts))
     if args.record:
         for row in selected:
-            status, line, _ = results.get(row["id"], ("error", None, 0.0))
+            status, line = outcome[row["id"]][:2]
             if line:
                 row["line"] = str(line)
             if status != "no-baseline" and not (status == "survived" and row["status"] in ACCEPTED):
                 row["status"] = status
         write_table(args.table, rows)
-    return 1 if bad or problems else 0
+    return 1 if counts[-1] or problems else 0
 
 
 def command_prune(args):
@@ -543,7 +573,7 @@ def main():
     run.add_argument("--id", action="append")
     run.add_argument("--record", action="store_true", help="write the results into the status column")
     run.add_argument("--keep", action="store_true", help="keep the copies")
-    run.add_argument("--min-timeout", type=float, default=120.0)
+    run.add_argument("--min-timeout", type=float, default=600.0)
     run.add_argument("--timeout-factor", type=float, default=4.0)
     run.add_argument("--baseline-timeout", type=float, default=1800.0)
     run.add_argument("--jobs", type=int, default=1, help="copies built and run side by side")

@@ -10,7 +10,7 @@ UNIT_ADDR_SRC := dv/unit/addr/tb_sbt_addr.sv rtl/encoder/sbt_addr.v
 
 $(UNIT_ADDR_DIR)/tb_sbt_addr: $(UNIT_ADDR_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh
 	mkdir -p $(UNIT_ADDR_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -Irtl/include --top-module tb_sbt_addr \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_addr \
 	  -Mdir $(UNIT_ADDR_DIR) -o tb_sbt_addr $(UNIT_ADDR_SRC) > $(UNIT_ADDR_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_ADDR_DIR)/build.log; exit 1; }
 

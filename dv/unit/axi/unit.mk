@@ -9,7 +9,7 @@ UNIT_AXI_INC := rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh rtl/include/
 # Registers start from random values, so nothing may rely on an initial state.
 $(UNIT_AXI_DIR)/tb_sbt_axi_writer: $(UNIT_AXI_SRC) $(UNIT_AXI_INC)
 	mkdir -p $(UNIT_AXI_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/include \
+	verilator --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Wno-fatal -Irtl/include \
 	  --x-assign unique --x-initial unique --top-module tb_sbt_axi_writer \
 	  -Mdir $(UNIT_AXI_DIR) -o tb_sbt_axi_writer $(UNIT_AXI_SRC)
 

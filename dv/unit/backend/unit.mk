@@ -15,7 +15,7 @@ UNIT_BACKEND_SRC := dv/unit/backend/tb_backend_pkg.sv dv/unit/backend/tb_former_
 $(UNIT_BACKEND_DIR)/tb_sbt_backend: $(UNIT_BACKEND_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh \
   rtl/include/sbt_regs.vh rtl/include/sbt_canonical.vh
 	mkdir -p $(UNIT_BACKEND_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -Irtl/include --top-module tb_sbt_backend \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_backend \
 	  -Mdir $(UNIT_BACKEND_DIR) -o tb_sbt_backend $(UNIT_BACKEND_SRC) > $(UNIT_BACKEND_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_BACKEND_DIR)/build.log; exit 1; }
 

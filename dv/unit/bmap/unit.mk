@@ -11,7 +11,7 @@ UNIT_BMAP_SRC := dv/unit/bmap/tb_sbt_bmap.sv $(UNIT_BMAP_RTL)
 
 $(UNIT_BMAP_DIR)/tb_sbt_bmap: $(UNIT_BMAP_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_fe_defs.vh
 	mkdir -p $(UNIT_BMAP_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wall -j $(JOBS) -Irtl/include --top-module tb_sbt_bmap \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wall -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_bmap \
 	  -Mdir $(UNIT_BMAP_DIR) -o tb_sbt_bmap $(UNIT_BMAP_SRC) > $(UNIT_BMAP_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_BMAP_DIR)/build.log; exit 1; }
 

@@ -10,7 +10,7 @@ UNIT_FORMER_SRC := dv/unit/former/tb_sbt_former.sv rtl/encoder/sbt_former.v
 
 $(UNIT_FORMER_DIR)/tb_sbt_former: $(UNIT_FORMER_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh
 	mkdir -p $(UNIT_FORMER_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -Irtl/include --top-module tb_sbt_former \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_former \
 	  -Mdir $(UNIT_FORMER_DIR) -o tb_sbt_former $(UNIT_FORMER_SRC) > $(UNIT_FORMER_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_FORMER_DIR)/build.log; exit 1; }
 

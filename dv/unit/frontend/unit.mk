@@ -12,7 +12,7 @@ UNIT_FRONTEND_SRC := dv/unit/frontend/tb_sbt_frontend.sv dv/sva/sbt_frontend_sva
 # The front-end checkers are bound, so their assertions run with the test.
 $(UNIT_FRONTEND_DIR)/tb_sbt_frontend: $(UNIT_FRONTEND_SRC) $(wildcard rtl/include/*.vh)
 	mkdir -p $(UNIT_FRONTEND_DIR)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --x-assign unique --x-initial unique \
 	  --top-module tb_sbt_frontend \
 	  -Mdir $(UNIT_FRONTEND_DIR) -o tb_sbt_frontend $(UNIT_FRONTEND_SRC) > $(UNIT_FRONTEND_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_FRONTEND_DIR)/build.log; exit 1; }

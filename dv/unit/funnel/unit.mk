@@ -18,12 +18,12 @@ unit-funnel: $(UNIT_FUNNEL_DIR)/obj/Vtb_funnel $(UNIT_FUNNEL_DIR)/obj3/Vtb_funne
 
 $(UNIT_FUNNEL_DIR)/obj3/Vtb_funnel: $(UNIT_FUNNEL_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh
 	@mkdir -p $(UNIT_FUNNEL_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Irtl/include +define+SBT_SVA_FUNNEL_ONLY -GNUM_HARTS=3 \
+	verilator --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include +define+SBT_SVA_FUNNEL_ONLY -GNUM_HARTS=3 \
 	  --top-module tb_funnel --Mdir $(UNIT_FUNNEL_DIR)/obj3 -o Vtb_funnel $(UNIT_FUNNEL_SRC) \
 	  > $(UNIT_FUNNEL_DIR)/build3.log 2>&1 || { tail -n 30 $(UNIT_FUNNEL_DIR)/build3.log; exit 1; }
 
 $(UNIT_FUNNEL_DIR)/obj/Vtb_funnel: $(UNIT_FUNNEL_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh
 	@mkdir -p $(UNIT_FUNNEL_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Irtl/include +define+SBT_SVA_FUNNEL_ONLY \
+	verilator --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include +define+SBT_SVA_FUNNEL_ONLY \
 	  --top-module tb_funnel --Mdir $(UNIT_FUNNEL_DIR)/obj -o Vtb_funnel $(UNIT_FUNNEL_SRC) \
 	  > $(UNIT_FUNNEL_DIR)/build.log 2>&1 || { tail -n 30 $(UNIT_FUNNEL_DIR)/build.log; exit 1; }

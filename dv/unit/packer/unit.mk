@@ -15,7 +15,7 @@ UNIT_PACKER_SRC := dv/unit/packer/tb_sbt_packer.sv rtl/encoder/sbt_packer.v dv/s
 $(UNIT_PACKER_DIR)/tb_sbt_packer: $(UNIT_PACKER_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_be_defs.vh
 	mkdir -p $(UNIT_PACKER_DIR)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(if $(UNIT_PACKER_COV),--coverage-user) \
-	  -j $(JOBS) -Irtl/include --top-module tb_sbt_packer \
+	  -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_packer \
 	  -Mdir $(UNIT_PACKER_DIR) -o tb_sbt_packer $(UNIT_PACKER_SRC) > $(UNIT_PACKER_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_PACKER_DIR)/build.log; exit 1; }
 

@@ -14,7 +14,7 @@ UNIT_QUEUES_SRC := dv/unit/queues/tb_sbt_queues.sv $(UNIT_QUEUES_RTL) dv/sva/sbt
 # an initial state.
 $(UNIT_QUEUES_DIR)/tb_sbt_queues: $(UNIT_QUEUES_SRC) rtl/include/sbt_defs.vh
 	mkdir -p $(UNIT_QUEUES_DIR)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include \
 	  --x-assign unique --x-initial unique --top-module tb_sbt_queues \
 	  -Mdir $(UNIT_QUEUES_DIR) -o tb_sbt_queues $(UNIT_QUEUES_SRC) > $(UNIT_QUEUES_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_QUEUES_DIR)/build.log; exit 1; }

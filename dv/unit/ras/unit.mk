@@ -11,7 +11,7 @@ UNIT_RAS_SRC := dv/unit/ras/tb_sbt_ras.sv rtl/encoder/sbt_ras.v
 # Registers start from random values, so nothing may rely on an initial state.
 $(UNIT_RAS_DIR)/tb_sbt_ras: $(UNIT_RAS_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_fe_defs.vh
 	mkdir -p $(UNIT_RAS_DIR)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Irtl/include \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include \
 	  --x-assign unique --x-initial unique --top-module tb_sbt_ras \
 	  -Mdir $(UNIT_RAS_DIR) -o tb_sbt_ras $(UNIT_RAS_SRC) > $(UNIT_RAS_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_RAS_DIR)/build.log; exit 1; }
