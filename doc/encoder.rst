@@ -604,7 +604,9 @@ shallower than an encoder unit's), so one fixed latency figure would not
 do. The maximum delays between the two clocks and to a gray output port
 still ignore clock latency. The unit's report prints its insertion at
 each corner, so the difference between units can be read against the
-30%.
+30%. After the back end's clock tree its flops see 403 to 540 ps at WC,
+up to about 240 ps later than the front end's after routing, which is
+inside the 500 ps that the 30% leaves.
 
 The two paths below are a boundary input and a boundary output of the
 front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
@@ -635,7 +637,8 @@ less the difference between its own leaf and the reference leaf. An
 input's hold margin likewise stays near the 83.4 ps it had before the
 tree, so no input is expected to need a chain of hold buffers, and the
 hold buffer count bears it out: ``make pnr-enc_front`` inserted none, and
-``make pnr-enc_back`` 233 at its clock tree step. The front end's flops
+``make pnr-enc_back`` 233 at its clock tree step in its first attempt
+and none in its second. The front end's flops
 see 255 to 298 ps (WC) and 152 to 182 ps (BC) of insertion after routing,
 so no path loses more than about 30 ps to the choice of leaf. Timed from the ideal
 edge, the input's hold arrival stayed at 83.4 ps while its flop's clock

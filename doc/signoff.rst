@@ -69,18 +69,44 @@ to reach no violation (13,945 violations after the first). The run took 2
 h 44 min with a peak of 19.0 GB, on a machine shared with proofs and bench
 builds, so the run time is long.
 
-``make pnr-enc_back`` reached its clock tree step with 233 hold buffers
-(8,527 with the earlier SDC), and ``make pnr-report`` showed the run at
-its global route stage with 43,085 cells. ``make pnr-check UNIT=enc_back
-STAGE=cts`` gives setup +90.3 ps (WC) and +296.3 ps (BC), hold +36.5 ps
-(WC) and -1.2 ps (BC, total -2.8 ps) with parasitics estimated from the
-placement, before the repair of the global route step, and insertion of
-389 to 471 ps (WC) and 259 to 328 ps (BC). Global routing then failed
-after its 30 extra iterations with an overflow of 10,264 (M2 4,320, M3
-3,230, M4 2,188, M5 526) and 633,042 um of wire. The congested cells lie
-along the input edge, where the ``me_entry`` and ``bp_data`` buses enter,
-and beside the register-file macros, so the back end has no routed
-sign-off yet. This was its first attempt with the present SDC.
+``make pnr-enc_back`` was run twice with the present SDC. The first
+attempt, at 35% utilization with the macro placer's own placement,
+reached its clock tree step with 233 hold buffers (8,527 with the earlier
+SDC), setup +90.3 ps (WC) and hold -1.2 ps (BC) with parasitics estimated
+from the placement. Global routing then failed after its 30 extra
+iterations with 10,264 gcells over capacity (M2 4,320, M3 3,230, M4
+2,188, M5 526) and 633,042 um of wire. The macro placer had stood the
+sixteen register files in a column along the input edge, where the
+``me_entry`` and ``bp_data`` buses enter, and the congested cells lay
+along that column.
+
+The second attempt grew the die to 30% utilization (179 um square) and
+placed the macros by hand in four columns of four on the output side,
+pins facing the logic. No hold buffer was inserted at the clock tree, and
+``make pnr-check UNIT=enc_back STAGE=cts`` gives setup +26.1 ps (WC) and
++197.2 ps (BC), hold +10.7 ps (WC) and +14.4 ps (BC), with insertion of
+403 to 540 ps (WC) and 268 to 388 ps (BC) over 47,407 cells. Global
+routing cut the overflow to 9 gcells (M2 3, M4 5, M5 1) with 660,744 um
+of wire, but the flow still stops at any overflow. Three of the four
+congested spots lie on the bottom edge below the second macro column,
+where ``bp_data`` pins meet the macros' read data, and one lies at the
+top edge over the first column. A third attempt would keep the bottom
+edge's pins clear of the macro columns or leave a wider channel below
+them, and it was not run, because a layout takes longer than the time
+that remained.
+
+``make pnr-fabric`` routed the fabric side with every net routed and no
+router DRC violation. It keeps setup +171.8 ps (WC) and +395.9 ps (BC)
+and hold +61.7 ps (WC) and +24.0 ps (BC) in clk_core, and setup +464.5
+ps (WC) and +451.4 ps (BC) and hold +56.7 ps (WC) and +5.2 ps (BC) in
+clk_fabric. Every gray bus keeps at least 451.4 ps of its bound. The
+clock tree inserted 141 hold buffers. It has 48,052 cells and six
+macros at 31.2% utilization (12,475 um2). Its clk_core flops see 144 to
+167 ps (WC) and 80 to 98 ps (BC) of insertion, and its clk_fabric flops
+266 to 318 ps (WC) and 160 to 198 ps (BC). Detailed routing reached no
+violation in its seventh pass (10,544 violations after the first, 9
+after the fourth). The run took 2 h 34 min with a peak of 19.5 GB, beside the back
+end's early steps and test jobs.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
