@@ -336,24 +336,23 @@ exits non-zero because the return stack is over its budget.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the encoder netlist on two replays. The first is sv48
-with the FIFO always read. The second is the sv39_upper program at VA 39,
-BMAP 1, no cache or return stack, in stall mode, where the FIFO reader
-holds until stall rises and the core model honours stall. It also runs the
-two-hart fabric netlist under RTL encoders twice, through the on-chip
-buffer and through the AXI writer with W ready gaps, random response
-latency and one SLVERR, checking STATUS.ERR, ERR_ADDR, SINK_WPTR and
-SINK_IPTR.
+``make gls`` runs the encoder alone on two replays. The first is sv48 with
+the FIFO always read. The second is the sv39_upper program at VA 39, BMAP
+1, no cache or return stack, in stall mode, where the FIFO reader holds
+until stall rises and the core model honours stall. It then runs the
+two-hart build with the fabric netlist and, for both harts, the encoder as
+its two unit netlists inside the RTL wrapper ``sbt_encoder``, twice:
+through the on-chip buffer, and through the AXI writer with W ready gaps,
+random response latency and one SLVERR, checking STATUS.ERR, ERR_ADDR,
+SINK_WPTR and SINK_IPTR.
 
-No netlist is committed, so a gate-level run takes a routed netlist from
-a layout run in the same build folder. The fabric netlist is the routed
-one of ``make pnr-fabric`` when the build folder has it, and the
-synthesized one of ``make synth-fabric`` otherwise, and the run prints
-which. The encoder runs as the flattened netlist, or with
-``GLS_ENCODER_MODE=units`` as the RTL wrapper around its two unit
-netlists, each routed where the build folder has that unit's layout and
-synthesized otherwise. Units is the default once both units have been
-laid out in the build folder.
+No netlist is committed, so a gate-level run takes each netlist from the
+build folder. A netlist counts as routed only when it is the final
+netlist of a layout whose stamp names the tree's hash and a finished run.
+Otherwise the run takes the synthesized netlist, and its result line
+names the kind of each netlist and says that it is not the routed
+sign-off. The sign-off needs the two fabric runs on the routed netlists of
+all three units.
 
 The runs use Icarus from X with the platform's own cell models, because
 Icarus drives the delayed nets of their timing checks as copies of the
@@ -361,23 +360,20 @@ pins. Physical-only cells without a model get empty modules written at
 build time. The bench initializes nothing inside the design. It fails if
 a flop with a reset pin is X in the reset or after it, or a control output
 is X after reset, and it compares each hart's stream with the model byte
-for byte. The runs are at zero delay with no SDF.
+for byte. Each run also finds a byte changed on purpose. The runs are at
+zero delay with no SDF, and the build prints the clock-tree depth of each
+unit, because at zero delay a flop on a shallower tree can change before
+a deeper one samples it.
 
-These are the figures of the last ``make gls``:
-
-* The flattened encoder netlist of ``make synth-encoder`` ran sv48 (3,000
-  groups, 256 s of simulation) and sv39_upper in stall mode at BMAP 1 with
-  no cache or return stack (1,218 groups, 137 s). Both streams equal the
-  model and its 1,099 reset flops are known.
-* The routed fabric netlist of ``make pnr-fabric``, taken from the build
-  folder of that run, ran through the on-chip buffer (3,000 groups a hart,
-  378 s) and through the AXI writer with W ready gaps, random response
-  latency and one SLVERR (2,000 groups a hart, 158 s). Both streams equal
-  the model and 2,638 reset flops are known.
-* Each run also finds a byte changed on purpose.
-
-The times are from a machine loaded with a layout run. The fabric netlist
-is the one laid out with the earlier constraints.
+The sign-off runs have not been made, because the back end is not routed.
+With the present tree, ``make gls-fabric-axi`` ran the routed fabric side
+and front end with the synthesized back end (2,000 groups a hart, 660 s of
+simulation on a loaded machine). Both streams equal the model up to the
+SLVERR, STATUS reads 0x9 with ERR_ADDR 0x8_0000_0800, and all 4,834 reset
+flops are known before the first edge and at the release. Outside the
+make targets, the same runs on the routed front end with the synthesized
+back end and fabric passed both fabric runs (buffer 3,000 groups a hart in
+1,762 s, AXI in 701 s) and the sv48 encoder replay in units mode (391 s).
 
 Coverage, proofs and mutants
 ----------------------------
