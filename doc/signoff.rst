@@ -370,9 +370,9 @@ With the present tree, ``make gls-fabric-axi`` ran the routed fabric side
 and front end with the synthesized back end (2,000 groups a hart, 660 s of
 simulation on a loaded machine). Both streams equal the model up to the
 SLVERR, STATUS reads 0x9 with ERR_ADDR 0x8_0000_0800, and all 4,834 reset
-flops are known before the first edge and at the release. Outside the
-make targets, the same runs on the routed front end with the synthesized
-back end and fabric passed both fabric runs (buffer 3,000 groups a hart in
+flops are known before the first edge and at the release. With the
+netlists copied into another build folder by hand, the same targets on
+the routed front end with the synthesized back end and fabric passed both fabric runs (buffer 3,000 groups a hart in
 1,762 s, AXI in 701 s) and the sv48 encoder replay in units mode (391 s).
 
 Coverage, proofs and mutants
