@@ -432,11 +432,10 @@ test (``make unit-regs``), now that the interface specification decides
 which pulses after a fabric reset are carried. The reset tests
 ``reset_core_first_access`` and ``reset_core_enable`` were written for
 M074, M075, M085 and M094 and do not kill them. The table's status column
-holds each row's last result. CI runs 30 rows (``MUTANT_CI_IDS``): the
-first killed control row and the first killed data row of each unit with
-a bench of its own or tb-enc, then the earliest other killed rows. The
-whole table takes about two hours of processor time, and its eleven proof
-targets run in ``make formal``.
+holds each row's last result. CI runs every row and prints the counts by
+outcome (91 rows: 77 killed, 13 equivalent, 1 waived, 0 survived), with
+the bench builds on a compiler cache so that a copy compiles only the
+files its fault changed. The proof targets run in ``make formal``.
 
 Top-level test limits
 ---------------------
@@ -540,21 +539,19 @@ optimization, and the mutant step takes their results as its unchanged
 runs. ``build/ci_summary.txt`` lists the wall time and processor time of
 each step.
 
-On 8 cores ``.ci/run`` took about 24 minutes on a clean clone with an
-empty HOME, of which ``make ci`` took 1,433 s and 8,504 s of processor
-time, and every step passed: 74 top-level and encoder runs, 460 model
-tests, every unit bench, the proofs and 30 mutant rows. A global route of
-the back end ran beside it on six threads, so the figure is from a loaded
-machine (load average 13 at the start).
+On 8 cores ``.ci/run`` took 34.1 minutes on a clean clone with an empty
+HOME, of which ``make ci`` took 2,047 s and 11,594 s of processor time,
+and every step passed: the top-level and encoder runs, 460 model tests,
+every unit bench, the proofs and all 91 mutant rows. The steps took
+(wall and processor time): formal 1,527 s and 3,396 s, test 1,953 s and
+2,614 s, units 410 s and 646 s, mutants 1,637 s and 4,834 s, elab 42 s,
+lint 24 s and coverage 29 s. A two-job run of the mutant step and a
+gate-level run shared the machine, so the figure is from a loaded
+machine. It is past the half hour, and the whole mutant table is what
+added to it (2,164 s of processor time for 30 rows before).
 
-CI on two cores has not been measured in its present form. ``.ci/run``
-under ``taskset -c 0,1`` on a clean clone with an empty HOME, beside a
-layout run and other builds on the other six cores, had run ``make ci``
-for 91 minutes (5,456 s, 10,105 s of processor time) when it was stopped
-in its mutant step, which then ran all 71 rows of fourteen units (24 were
-done). Its test step took 2,525 s and its formal step 3,700 s, and the
-formal step failed on the M040 proof, which has since left ``make
-formal``. CI now runs 30 mutant rows, and the 8-core run needed 8,504 s
-of processor time, about 71 minutes on two cores if nothing else runs.
-It has not been measured again with the present tree, because the
-measurement needs an otherwise idle machine and a layout run held it.
+CI on two cores has not been measured with the present tree, because the
+measurement needs an otherwise idle machine and a layout run held it for
+most of the session. Its processor time alone is 97 minutes on two cores,
+past the 90-minute limit. An earlier try under ``taskset -c 0,1``, beside
+a layout run, was stopped after 91 minutes in its mutant step.
