@@ -2,8 +2,8 @@ Interface specification
 =======================
 
 ``sbt_top`` traces the retired instruction flow of NUM_HARTS harts. Every
-hart's encoder runs on ``clk_core`` and writes its packets (see the packet
-format specification) into its own 1 KB FIFO. The FIFOs cross into
+hart's encoder runs on ``clk_core`` and writes its packets (Packet
+format) into its own 1 KB FIFO. The FIFOs cross into
 ``clk_fabric``, where a funnel merges them into 16-byte frames grouped in
 512-byte segments and writes the segments into the selected sink. An APB4
 register file on ``clk_fabric`` controls the block.
@@ -79,6 +79,27 @@ H is NUM_HARTS. The retire ports, ``stall``, ``trigger`` and
 ``time_gray`` belong to ``clk_core``. Everything else belongs to
 ``clk_fabric``. There is no read address or read data channel, because
 the writer never reads system memory.
+
+Port timing
+~~~~~~~~~~~
+
+Port delays are taken from the clock as it reaches the block's own flops,
+not from the ideal edge at the port. The block is timed with the delays
+outside it that the table gives.
+
+========================  =================  =================
+ports                     maximum delay      minimum delay
+========================  =================  =================
+inputs                    30% of the period  5% of the period
+outputs                   30% of the period  0
+``time_gray``             asynchronous       not checked
+``rst_core_n``,           asynchronous       not checked
+``rst_fabric_n``
+========================  =================  =================
+
+Inside the block each bit of ``time_gray`` reaches its first synchronizer
+flop within 400 ps of the port. Both resets are released through
+synchronizers (see Resets).
 
 Retire interface
 ----------------
@@ -267,76 +288,12 @@ and the sink completes every write. FLUSH then reads 0 and IDLE reads 1.
 Clearing one HART_EN bit while EN stays set stops that hart in the same
 way, without closing the segment.
 
-STATUS.IDLE is 1 when no hart is enabled (EN is clear, which a flush
-also does, or the hart's HART_EN bit is clear) and no trace data is held
-anywhere in the block. That counts open maps, jump counts, queues, packer
-carries, FIFOs, the open segment and sink writes, and an outstanding AXI
-transaction. A hart whose core domain is in reset counts as drained. A
-flush of an enabled hart whose ``clk_core`` is stopped waits until the
+STATUS.IDLE is 1 when no hart is enabled and the block holds no trace
+data and no outstanding AXI transaction. Trace data includes open maps,
+jump counts, queue entries, packer carries, FIFO words, the open segment
+and sink writes. A hart whose core domain is in reset counts as drained.
+A flush of an enabled hart whose ``clk_core`` is stopped waits until the
 clock runs again.
-
-Filters and comparators". TRIG_STATUS bit
-h records a trigger pulse of hart h, and a write of 1 clears it while
-enabled or not. Its bits of absent harts read 0.
-
-Every transfer completes with PSLVERR low, except those below, which
-complete with PSLVERR high and change nothing:
-
-* an address that holds no register (including HART_CFG, OVF_COUNT and
-  the comparator registers of absent harts, 0x234 + 64h to 0x23C + 64h,
-  0x01000 to 0x0FFFF, and window addresses at or above BUF_BYTES)
-* an address whose bits 1:0 are not 0
-* a write to a read-only register or to the buffer window
-* a write whose PSTRB is not 1111
-* a write of HART_CFG[h] or of a comparator register of hart h while
-  CTRL.EN and HART_EN bit h are both set, while a flush is in progress, or
-  while hart h has not drained after its enable fell
-* a write of SYNC_PER, STALL_LIMIT, OVF_SPACE, FUNNEL_WEIGHT or any
-  SINK_BASE or SINK_SIZE half while CTRL.EN is set or a flush is in
-  progress
-* a value out of range: VA other than 39, 48, 57 or 64, BMAP of 0 or
-  above 32, JTC other than 0, 4, 8 or 16, RAS above 32, SYNC_PER below 16
-  or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 128, a
-  SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set, a CMP_CTRL with
-  RANGE01 and ADDR1 both not 0, or with RANGE23 and ADDR3 both not 0
-* a CTRL write that sets EN while STATUS.IDLE is 0 or a flush is in
-  progress, or that sets EN with SINK_AXI set and a sink size of 0
-* a CTRL write with EN set while EN is already set that changes SINK_AXI
-  or WRAP
-
-A refused read returns 0. HART_EN bits of absent harts read 0 and are
-ignored. The register file adds no wait states, so a register transfer
-completes in its first access cycle.
-
-Control
--------
-
-A CTRL write that sets EN from 0 starts a trace session. It latches
-SINK_AXI, WRAP, SINK_BASE and SINK_SIZE for the session, clears FULL,
-WRAPPED and ERR, sets SINK_WPTR and SINK_IPTR to 0 and restarts the
-segment sequence number. A hart traces while CTRL.EN and its HART_EN bit
-are both set. HART_EN resets with a bit set for each present hart, so a
-bring-up that writes the sink registers, HART_CFG and SYNC_PER and then
-sets EN traces them all. HART_EN is written only to leave harts out. When
-its enable rises, the encoder samples HART_CFG[h], its comparator
-registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first traced
-record starts with a SYNC of reason enable.
-
-A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
-the session. EN clears at once, and the SINK_AXI and WRAP bits of that
-write are ignored. Each enabled hart receives a stop marker, writes its
-partial map, its jump count and a STOP (when it had an open trace) and
-pads its stream to a frame boundary. When every hart has drained, the
-funnel closes the open segment with filler frames and its index frame,
-and the sink completes every write. FLUSH then reads 0 and IDLE reads 1.
-Clearing one HART_EN bit while EN stays set stops that hart in the same
-way, without closing the segment.
-
-STATUS.IDLE is 1 when no hart is enabled (HART_EN and EN together) and no
-trace data is held anywhere in the block, which counts open maps, jump counts, queues, packer carries, FIFOs, the open
-segment and sink writes, and no AXI transaction is outstanding. A hart
-whose core domain is in reset counts as drained. A flush of an enabled
-hart whose ``clk_core`` is stopped waits until the clock runs again.
 
 Filters and comparators
 -----------------------
@@ -372,8 +329,8 @@ by ``rt_priv`` and ``rt_target``.
 When tracing turns off at a record, the encoder sends a STOP with the next
 address of the last traced record. When it turns on again, the first traced
 record carries a SYNC of reason start, or of restart, overflow or enable
-when one of those is pending (the packet format specification gives the
-order).
+when one of those is pending (Packet format, section Sync contents, gives
+the order).
 
 Comparators
 ~~~~~~~~~~~
