@@ -213,6 +213,11 @@ lane with a target sets the reference to it. The compressor takes two
 stages, and the cache compares one stage ahead of its insert loop and
 corrects with the previous pass's inserts.
 
+Each compressor lane trims its delta and its XOR to whole bytes as the
+posit regime decode counts its run (Posit Decoder analysis, sections 2(2)
+and 2(3)). The value is inverted on its sign bit, the sign position is
+shifted out, and a priority select over the zero bytes gives the length.
+
 The former takes one pass at a time with ``pass_load``. Its inputs come
 from the back end's fourth stage or from the skid slot in front of the
 former (Back-end flow control below).
@@ -242,7 +247,12 @@ former_ready     out   1      the former takes a pass this cycle
 
 The former keeps its map state across the passes of one entry and writes
 at most three packets a cycle, one of them at most a barrier, in beats of
-up to 16 bytes to the packer.
+up to 16 bytes to the packer. The packer places each beat at the carry's
+fill level through a five-level barrel shifter. The shift comes from an
+encoder of the carry's thermometer mask rather than from a loop of
+shifts, as Floating-point adder write-up, section 2.1, recommends for
+normalization.
+
 Every beat comes from a loaded pass. After a core reset or a clear,
 ``beat_valid`` stays low until a pass has been loaded. This holds with the
 clear input low as well, because the former does not rely on the back
@@ -358,8 +368,8 @@ margins that the FIFO relies on are stated in the interface specification
 ==============================================  ========  ===========
 result (``make synth-fabric``, slow corner)     measured  design rule
 ==============================================  ========  ===========
-worst setup slack of a path from the valid      316.2 ps  250 ps
-worst ``clk_core`` setup slack                  272.0 ps  250 ps
+worst setup slack of a path from the valid      337.7 ps  250 ps
+worst ``clk_core`` setup slack                  274.6 ps  250 ps
 ==============================================  ========  ===========
 
 ``back_idle`` is registered too, so it rises a cycle after the last word
@@ -570,11 +580,9 @@ Port delays
 Every port delay of a layout unit is taken from the clock as it reaches
 that unit's own flops, not from the ideal edge at the port. This holds for
 the boundary ports, the retire, stall and timebase ports, an encoder
-unit's core reset and the fabric's ports alike. The fabric side releases
-both resets through synchronizers, so its reset ports are false paths.
-The flops on the far side of a port see a clock tree of matching depth,
-so a unit's own insertion is common to both ends of a boundary path and
-is charged to neither side.
+unit's core reset and the fabric's ports alike. The flops on the far side
+of a port see a clock tree of matching depth, so a unit's own insertion is
+common to both ends of a boundary path and is charged to neither side.
 
 ``set_input_delay`` and ``set_output_delay`` therefore name a reference
 pin (``-reference_pin``), the clock pin of the unit's first flop by name,
@@ -590,23 +598,22 @@ port class             maximum delay         minimum delay
 =====================  ====================  ====================
 boundary input         65% of the period     5% of the period
 boundary output        65% of the period     0
-any other input        30% of the period     5% of the period
-any other output       30% of the period     0
 =====================  ====================  ====================
 
-Gray ports take a maximum delay of 400 ps instead, and configuration
-ports are false paths.
+A port that leaves the block keeps the budget of Interface
+specification, section Port timing, in every unit. A gray port of a unit
+takes a maximum delay of 400 ps, 40% of the 1,000 ps gray bound, and
+configuration ports are false paths. The fabric side releases both resets
+through synchronizers, so its reset ports are false paths too.
 
-The driver's and the receiver's 65% cover the period and leave 30% for
-top-level wire and the difference between the two units' insertion. The
-insertion differs by corner and by unit (the fabric's clk_core tree is
-shallower than an encoder unit's), so one fixed latency figure would not
-do. The maximum delays between the two clocks and to a gray output port
-still ignore clock latency. The unit's report prints its insertion at
-each corner, so the difference between units can be read against the
-30%. After routing the back end's flops see 300 to 358 ps at WC and 178
-to 223 ps at BC, up to about 60 ps (WC) and 41 ps (BC) later than the
-front end's, which is inside the 500 ps that the 30% leaves.
+The driver's and the receiver's 65% cover the period and leave 30%
+(500 ps) for top-level wire and the difference between the two units'
+insertion. The insertion differs by corner and by unit (the fabric's
+clk_core tree is shallower than an encoder unit's), so one fixed latency
+figure would not do. The maximum delays between the two clocks and to a
+gray output port still ignore clock latency. Each unit's report prints
+its insertion at each corner. After routing, the back end's flops see up
+to about 60 ps (WC) and 41 ps (BC) more insertion than the front end's.
 
 The two paths below are a boundary input and a boundary output of the
 front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
@@ -629,71 +636,64 @@ reference insertion, early        0            267.0 ps                   160.4 
 ``me_push`` hold required         0 ps         early                      early
 ================================  ===========  =========================  =========================
 
-The insertion figures come from ``make pnr-enc_front`` (its sign-off check
-prints them). The capturing flop
-of ``evq_take`` and the launching flop of ``me_push`` hang on the same
-tree as the reference leaf, so after the tree each path keeps its 583.4 ps
-less the difference between its own leaf and the reference leaf. An
-input's hold margin likewise stays near the 83.4 ps it had before the
-tree, so no input is expected to need a chain of hold buffers. ``make
-pnr-enc_front`` inserted none, and the routed back end none, against
-8,527 with the earlier SDC. The front end's flops see 255 to 298 ps (WC)
-and 152 to 182 ps (BC) of insertion after routing, so no path there loses
-more than about 30 ps to the choice of leaf. Timed from the ideal
-edge, the input's hold arrival stayed at 83.4 ps while its flop's clock
-arrived 370 to 415 ps late, which asked for about 300 ps of hold buffers
-on every boundary input (Design review, R23 to R25).
+The insertion figures are printed by the sign-off check of ``make
+pnr-enc_front``. The capturing flop of ``evq_take`` and the launching flop
+of ``me_push`` hang on the same tree as the reference leaf, so after the
+tree each path keeps its 583.4 ps less the difference between its own
+leaf and the reference leaf. An input's hold margin likewise stays near
+the 83.4 ps it had before the tree, so no input needs a chain of hold
+buffers. Neither routed encoder unit has a hold buffer. Timed from the
+ideal edge instead, every boundary input needed about 300 ps of hold
+buffers (Design review, R23 to R25).
 
 Floorplan
 ~~~~~~~~~
 
 The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
 
-* 35% utilization and a placement density of 0.55 (30% and 0.50 before
-  the port delays were moved to the reference pin), because about a
+* 35% utilization and a placement density of 0.55, because about a
   thousand boundary pins meet their first flops along the block edges;
 * routing up to M5, with M6 and M7 left to the parent's power stripes and
   wires over the block;
 * the flow's own hold repair with its default buffer limit;
-* pin regions (``syn/blocks/pin_regions.tcl``), with the retire or queue
-  inputs on the left and bottom edges, the configuration and controls on
-  the top edge and the outputs on the right edge. The front end's outputs
-  therefore face the back end's inputs. The back end replaces the regions
-  with its own (below), and the file's back-end branch is no longer read.
+* pin regions (``syn/blocks/pin_regions.tcl``), with the retire inputs on
+  the left and bottom edges, the configuration and controls on the top
+  edge and the outputs on the right edge, so that the front end's outputs
+  face the back end's inputs.
 
-The back end overrides the utilization with 30% and places its sixteen
-register-file macros by hand (``syn/blocks/sbt_enc_back/macros.tcl``).
-The macros block M1 to M4, and the block stops at M5, so over a macro
-only vertical M5 tracks are left and no horizontal wire crosses it. The
-macros therefore stand in two rows of eight along the top and bottom
-edges, pins to the left, from a quarter of the core width to its right
-end. The band between the rows holds the logic and every wire towards
-the outputs. Left to the macro placer, the macros formed a wall along the
-input edge, where the front end's wires enter, and in four columns on the
-output side they left only the channels between the rows for those
-wires. Global routing overflowed in both.
-
-The back end's own pin file (``syn/blocks/sbt_enc_back/pins.tcl``) reads
-the placed macros and keeps every stretch 6 um clear of them:
-
-* ``me_*``, ``bp_push`` and half of ``bp_data`` on the left edge;
-* the other half of ``bp_data`` on the bottom edge left of the rows;
-* the configuration, controls, clock and reset on the top edge left of
-  the rows;
-* the outputs on the right edge between the rows.
+The back end has a floorplan of its own (``syn/blocks/sbt_enc_back/``) at
+30% utilization. Its sixteen register files block M1 to M4 and the block
+stops at M5, so no horizontal wire can cross a macro. The macros
+therefore stand in two rows of eight along the top and bottom edges, pins
+to the left, from a quarter of the core width to its right end. The band
+between the rows holds the logic and every wire towards the outputs.
+Each macro's 2 um halo is drawn as a hard placement blockage, because the
+placer ignores its own halos once every macro is fixed.
 
 Every macro origin lies on a 0.432 um grid in x and a 2.16 um grid in y,
-common multiples of the site, the row and the M3 to M5 track pitches.
-The macros' M4 pins then lie on M4 tracks. A macro off that grid passes
-global routing, but the detailed router finds no path into its pins
-(DRT-0255), so the rule applies to any hand placement.
+common multiples of the site, the row and the M3 to M5 track pitches, so
+the macros' M4 pins lie on M4 tracks. A macro off that grid passes global
+routing, but the detailed router finds no path into its pins (DRT-0255),
+so the rule applies to any hand placement.
 
-A floorplan that keeps the four macro columns and lets the back end route
-up to M6, with its supply pins on M6 and the parent's stripes on M7, was
-laid out beside this one and also signed off. It is not kept, because it
-needed 865 hold buffers against none here, its clock tree spread wider,
-and a parent wire could cross it only on M7. Sign-off (section Layout)
-gives both runs.
+The back end's pin file reads the placed macro boxes and keeps every pin
+stretch 6 um clear of them. No input pin faces a macro.
+
+==========================================  ====================================
+pins                                        edge
+==========================================  ====================================
+``me_*``, ``bp_push``, low half of          left
+``bp_data``
+high half of ``bp_data``                    bottom, left of the macro row
+``cfg_*``, ``hart_enable``,                 top, left of the macro row
+``fabric_reset``, ``fifo_free``, clock
+and reset
+every output                                right, between the macro rows
+==========================================  ====================================
+
+Four macro columns with routing up to M6 also signed off, but that
+floorplan needed 865 hold buffers and would leave the parent only M7 over
+the block, so it is not kept (Sign-off, section Layout).
 
 Block reuse
 ~~~~~~~~~~~
