@@ -1,129 +1,150 @@
 Design review
 =============
 
-The design was checked by working concrete cases through it. Each row
-below is a fault shown by a failing case, and the design was fixed before
-the RTL of that part was written, except in the closure review, which
-read the landed RTL. The last column names the test or run that covers
-the case. Where a run has not yet been made with the present
-tree, the column says so, and the case is also among the known issues
-(Sabang-TE, section Known issues).
+We check the design by working concrete cases through it: requests that
+meet on one state, full queues, errors and resets in mid-operation, and
+the budgets recomputed. Each row is a fault shown by a failing case. The
+design was fixed before the RTL of that part was written, except in the
+closure review, which read the RTL as built. The last two columns give the
+test or run that covers the case and its result with the present tree. A
+run that has not been made says so, and the case is then also among the
+known issues (Sabang-TE, section Known issues).
 
 First review
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - R1
      - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles first allowed, and a 21 to 24 byte sync never fits a 16-byte carry.
      - high
      - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. The packet format states the largest group.
-     - largest_group and enc_largest_group, both passing in the CI list
+     - largest_group, enc_largest_group
+     - passing in CI
    * - R2
      - With the FIFO held full, stall mode still dropped groups, because the queue was shallower than the front end and the stall threshold was always true.
      - high
      - Credit-based admission, a queue deeper than the groups in flight, and stall raised on free credits.
-     - stall_limit, enc_stall_limit and enc_stall_two_traps, passing in the CI list with no drop before STALL_LIMIT
+     - stall_limit, enc_stall_limit, enc_stall_two_traps
+     - passing in CI, no drop before STALL_LIMIT
    * - R3
      - Groups dropped after the merger lost bits that had already been folded into the map, and a disable during a drop produced no overflow packet.
      - high
      - Groups are dropped whole at the ingress before any state, and the overflow marker is injected ahead of any disable or flush marker.
-     - overflow_open_map, disable_during_drop, overflow_in_sync and enc_overflow_open_map, passing in the CI list
+     - overflow_open_map, disable_during_drop, overflow_in_sync, enc_overflow_open_map
+     - passing in CI
    * - R4
      - FLUSH drained the queues but left the open map in the merger, so the last branches before a hang were missing.
      - high
      - FLUSH reaches each encoder as a stop marker, which writes the partial map. IDLE counts open maps.
-     - flush_open_map, passing in the CI list and decoded to the last retired PC
+     - flush_open_map
+     - passing in CI, decoded to the last retired PC
    * - R5
      - In a wrapped buffer nothing located a packet boundary, so nothing could be decoded.
      - high
      - Aligned syncs start frames and are flagged in the index frame of each segment.
-     - wrap_decode and axi_wrap_decode, passing in the CI list and decoded from the write pointer
+     - wrap_decode, axi_wrap_decode
+     - passing in CI, decoded from the write pointer
    * - R6
      - A core reset in mid-segment cut a sync, and the restart could only be marked at the hart's first frame of the segment.
      - high
      - A restart is an entry-point frame whose sync has reason restart, and the decoder drops a partial packet at an entry point.
-     - reset_core, reset_fabric and reset_fabric_trace, passing in the CI list
+     - reset_core, reset_fabric, reset_fabric_trace, reset_core_first_access (reset_fabric also makes an APB access while the fabric domain leaves reset)
+     - passing in CI
    * - R7
      - FLUSH with the core domain in reset waited forever for an acknowledge.
      - high
      - A hart whose core domain is in reset counts as drained.
-     - reset_core and flush_core_stopped_reset, passing in the CI list
+     - reset_core, flush_core_stopped_reset
+     - passing in CI
    * - R8
      - A reset asserted asynchronously into the other domain's FIFO half made a metastable empty flag.
      - high
      - Reset state crosses as a synchronized level, the neighbour masks the port and then clears its half synchronously.
-     - reset_core and reset_fabric with their runs at clock ratios 0.4 and 2.5, passing in the CI list. make formal-fifo, proved unbounded at ratios 0.5 to 2 and to 36 steps over 0.4 to 2.5
+     - reset_core and reset_fabric with their ratio_low and ratio_high runs (clock ratios 0.4 and 2.5), make formal-fifo
+     - passing in CI. Proved unbounded at ratios 0.5 to 2 and to 36 steps over 0.4 to 2.5
    * - R9
      - The model could not know where an enable, flush or drop took effect, so a byte compare diverged after the first such event.
      - medium
      - A monitor bound at the ingress logs the decisions, which the model takes as stimulus.
-     - enable_midloop and every top-level compare, passing in the CI list
+     - enable_midloop and every top-level compare
+     - passing in CI
    * - R10
      - The jump-target cache loop was about 18 gate levels, too slow for 600 MHz.
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
-     - make synth-encoder. The flattened encoder meets setup with +256.1 ps at the slow corner before placement (+5.6 ps in the first build)
+     - make synth-encoder
+     - met, flattened encoder +262.2 ps of setup slack at the slow corner before placement (+5.6 ps in the first build)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
      - The trap and its sync share one packet, and a cache hit is one byte. The format was measured against the eight programs.
-     - make stats, 0.382 bits per retired instruction against 0.8
+     - make stats
+     - met, 0.382 bits per retired instruction
    * - R12
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-encoder (one 128x64 macro per hart, unit sizes) and make synth (698,186 instances, timed at both clocks). make pnr, unit by unit with the present SDC: front end signed off, back end and fabric side not yet (known issues)
+     - make synth-fabric, make synth, make pnr-enc_front, make pnr-enc_back, make pnr-fabric
+     - met. One 128x64 macro per hart, 698,395 instances at full size, and every unit routed and signed off in a run of its own. make pnr has not run as one (known issues)
 
 Second review
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - S1
      - A syscall loop trapping every 50 packets reset the periodic counter at every trap, so no aligned sync was ever sent and a wrapped buffer held no entry point for that hart.
      - high
      - Only aligned syncs clear the packet counter. Trap and context syncs still clear the stack, the cache and the reference.
-     - trap_storm_entry, passing in the CI list with at most one sync period of frames between entry points
+     - trap_storm_entry
+     - passing in CI, at most one sync period of frames between entry points
    * - S2
-     - The required FLUSH, poll IDLE, read WPTR sequence either redirected the drain to the other sink, was refused, or never reached IDLE because the harts kept running.
+     - The FLUSH, poll IDLE, read WPTR sequence of a debugger either redirected the drain to the other sink, was refused, or never reached IDLE because the harts kept running.
      - high
      - A FLUSH write clears EN and drains. Sink selection, WRAP, base and size are latched at enable, and an enable is refused until IDLE.
-     - flush_sequence and cfg_while_enabled, passing in the CI list
+     - flush_sequence, cfg_while_enabled, debugger_bringup
+     - passing in CI
    * - S3
      - After an error in a wrapped system-memory buffer, reading from WPTR gave the newest trace first and joined it to older trace without a gap.
      - high
-     - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment after it and ends with the last whole segment at or before SINK_WPTR.
-     - axi_wrap_error (byte compare and decode) and axi_wrap_reset_core, passing in the CI list
+     - SINK_IPTR holds the offset after the last issued burst, and a decoder starts at the first segment at or after it and ends with the last whole segment at or before SINK_WPTR.
+     - axi_wrap_error (byte compare and decode), axi_wrap_reset_core
+     - passing in CI
    * - S4
-     - A stop or start requested by a comparator in a dropped group was lost.
+     - A stop or start matched by a comparator in a dropped group was lost.
      - medium
      - Comparators judge every presented group, a stop in a dropped group is sent after the overflow packet, and a start in a drop is taken by the overflow SYNC.
-     - cmp_drop, passing in the CI list, and make model-test (comparators), passing
+     - cmp_drop, make model-test (comparators)
+     - passing
    * - S5
      - A wait loop closed by a direct jump and ended by an interrupt was decoded as one pass, with no gap marked.
      - high
      - A JCOUNT packet before each barrier gives the number of direct jumps since the last bit or target.
-     - make model-test (jump count), passing, and the recur and syscall programs of every top-level test
+     - make model-test (jump count), and the recur and syscall programs of every top-level test
+     - passing
    * - S6
      - The event queue left three free credits at full rate, so stall mode stalled with an empty FIFO and a long group dropped groups.
      - medium
-     - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises at three free credits.
-     - largest_group, stall_limit and bandwidth_axi, passing in the CI list (no overflow at 4.84 GB/s)
+     - The queue holds 32 groups, which adds the 17-cycle packer backlog of the largest group (133 bytes at 8 bytes a cycle), and stall rises on the thresholds of the interface specification.
+     - largest_group, stall_limit, bandwidth_axi
+     - passing in CI, no overflow at 4.84 GB/s
 
 Review of the encoder storage revision
 --------------------------------------
@@ -136,38 +157,44 @@ before the RTL was changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - R13
      - The event queue held four whole lane slots of about 1,130 bits in 32 entries of flops, split into field arrays, and the back end copied whole entries down four stages, so the encoder mapped to about 307,000 cells and the full-size synthesis did not finish.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
-     - make synth-encoder, 77,166 instances flattened and 81,536 cells with the units kept against 120,000, every unit in budget except the return stack at 15,343 against 15,000 (known issues)
+     - make synth-encoder, make synth
+     - met except the return stack. 77,198 instances flattened and 81,536 cells with the units kept against 120,000. The return stack has 15,343 against 15,000 (known issues). make synth finishes at full size
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
      - The back end's first stage pops the barrier payload of each pass, so barrier addresses reach the compressor in program order, and a TRAP's handler is its record's target in the main entry.
-     - enc_largest_group, enc_periodic_target, enc_return_trap and unit-backend, passing
+     - enc_largest_group, enc_periodic_target, enc_return_trap, unit-backend
+     - passing
    * - R15
      - An overflow recovery writes two payloads (OVF and the overflow SYNC) but was charged one credit, so from the second recovery a trap overwrote an unread payload.
      - high
      - Demand is computed by the same lane walk that writes the entries, including markers and overflow, restart and enable syncs, and each queue asserts that entries written never exceed credits charged.
-     - enc_overflow_recovery, enc_barrier_full and unit-frontend, passing with the credit assertions on
+     - enc_overflow_recovery, enc_barrier_full, unit-frontend
+     - passing with the credit assertions on
    * - R16
      - In stall mode with the FIFO held full and two trap records in every group, the groups still arriving after stall rose needed more barrier entries than the threshold counted, so groups were dropped while stall held.
      - high
      - A stall threshold per queue in that queue's entries, from the known demand in flight and a worst case for the groups the core can still retire, and a barrier queue of 64 payloads.
-     - enc_stall_two_traps and stall_limit, passing in the CI list with no drop before STALL_LIMIT
+     - enc_stall_two_traps, stall_limit
+     - passing in CI, no drop before STALL_LIMIT
    * - R17
      - A fully filtered group admitted after a drop took the overflow SYNC at an untraced block, and filtered groups could start an overflow while trace was off.
      - medium
      - A group with no traced record and no barrier takes no credit and is never dropped, and every sync point lands on the first traced block at or after it.
-     - enc_filter_syscall, passing in the CI list
+     - enc_filter_syscall (user-only filter, SYNC_PER 16), cmp_drop (stop and start in dropped groups)
+     - passing in CI
 
 Review of timing closure and layout
 -----------------------------------
@@ -178,116 +205,135 @@ flow files and the stock flow.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - R18
      - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
-     - make pnr-link, which reached the parent's floorplan with each block's slow-corner model read at the slow corner and its fast-corner model at the fast corner. make pnr-top2 not run, because the back end has not been routed
+     - make pnr-link, make pnr-top2
+     - make pnr-link reached the parent's floorplan with each block's model read at its own corner. make pnr-top2 not run (known issues)
    * - R19
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
-     - make synth-units (front end +312.4 ps, back end +286.0 ps of setup slack at the slow corner) and make synth-fabric (+316.2 ps from the FIFO's write valid). unit-backend, unit-queues and unit-frontend pass. The joined check, make pnr-top2, has not been run (known issues)
+     - make synth-units, make synth-fabric, unit-backend, unit-queues, unit-frontend, make pnr-top2
+     - met in synthesis (front end +312.4 ps, back end +286.0 ps, +337.7 ps from the FIFO's write valid) and the unit benches pass. The joined check, make pnr-top2, not run (known issues)
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
-     - make pnr-fabric with the earlier constraints, routed, with every gray bus within its bound in Sign-off (worst +549.0 ps, the overflow count at the fast corner). Not yet run with the present SDC (known issues)
+     - make pnr-fabric, make pnr-enc_front, make synth
+     - met. Routed, every gray bus of the fabric side keeps at least 451.4 ps of its bound and the front end's overflow count port 236.2 ps. The configuration false path misses some registers, which keep the 1,000 ps bound instead (known issues)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
-     - make gls, every stream equal to the model and every reset flop known (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
+     - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
+     - passing on the synthesized netlists. The runs on the three routed netlists not made, and gls-fabric-axi with the routed back end fails (known issues)
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
      - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded at 0.5 to 2 and bounded over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
-     - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets), all proved with the bounds of the interface specification
+     - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets)
+     - proved with the bounds of the interface specification
 
 Closure review
 --------------
 
-Once the block was built, the landed RTL, benches, proofs and mutant
-table were read once more against the specification and the sign-off
-rules. Each row below is a case that the design or its verification did
-not yet handle, with the change and the run that now covers it.
+Once the block was built, its RTL, benches, proofs and mutant table were
+read once more against the specification and the sign-off rules. Each row
+below is a case that the design or its verification did not yet handle,
+with the change and the run that now covers it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - C1
      - The FIFO's write valid, which leaves a flop in the other layout unit, reached the free count through the subtraction, because synthesis folded the select back into it. The path kept 53.3 ps of setup slack at the slow corner, short of the 250 ps margin.
      - medium
      - Both outcomes of a write (pointer, gray code and the free count for zero, one and two more words) are registered a cycle ahead and the valid only selects. The slot at the write pointer is stored whenever the free count shows room, so the valid stays off the macro's write gating.
-     - make synth-fabric (worst path from the valid +316.2 ps), make formal (FIFO proofs, proved), and reset_core, reset_fabric and the ratio tests, passing in the CI list
+     - make synth-fabric, make formal-fifo, reset_core, reset_fabric and the ratio tests
+     - met (+337.7 ps from the valid), proved and passing in CI
    * - C2
      - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
      - medium
      - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 37 that remain give each file at least three rows, except ``sbt_fabric.v`` with two. That file only connects the fabric units, and the draw script finds no third line in it that its operators can change. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
-     - make mutants, rows M064 to M102. 27 of the 37 are killed, M079 is proved equivalent, and 9 survive (known issues)
+     - make mutants, rows M064 to M102
+     - 29 killed, 7 proved equivalent (M066, M074, M075, M079, M085, M100, M102) and M094 waived with its reason
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
      - medium
-     - M021 is killed by a new unit-former case (a reset with the clear held low). M060 is proved equivalent by eqy through a view of its readers. M040 was proved the same way, and after the later changes to the back end the proof's cache partition no longer closes within its limit, so M040 and M053 stay survivors after two attempts each.
-     - unit-former, passing and killing M021. make formal-eqy-m060 (proved). make formal-eqy-m040 proved M040 in 411 s before those changes and now times out in PDR, and make formal-eqy-m053 fails (known issues)
+     - M021 is killed by a new unit-former case (a reset with the clear held low). M060 is proved equivalent by eqy through a view of its readers. M040 and M053 are proved equivalent by miters of the original and the mutated back end from one reset.
+     - unit-former, make formal-eqy-m060, make formal-miter-m040, make formal-miter-m053
+     - M021 killed, M040, M053 and M060 proved equivalent
    * - C4
      - The pad request against a carry above 24 bytes with no beat offered was waived, because no run of the CI list reached it.
      - low
      - A directed packer case reaches it behind a full FIFO, and the coverage report merges the packer bench's cover points.
-     - unit-packer, which reaches the cover point in every seed, and make coverage, which merges its data with no waiver for the point
+     - unit-packer, make coverage
+     - cover point reached in every seed, with no waiver
    * - C5
      - The gate-level runs covered one configuration, the on-chip buffer and no backpressure.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
-     - make gls (gls-encoder-sv39 and gls-fabric-axi), streams equal to the model and reset flops known
+     - make gls (gls-encoder-sv39, gls-fabric-axi)
+     - passing on the synthesized netlists, streams equal to the model and reset flops known
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
      - The tick is derived from the core clock of each test, and a bench checker fails any run that breaks the limit while clk_core runs. The timebase runs on while clk_core is stopped, as an SoC timebase does, and a code held across a stop is not judged.
-     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped, core_clock_stop and every other top-level and encoder test, passing in the CI list with the timebase checker on
+     - reset_core_ratio_low, reset_core_ratio_high, flush_core_stopped, core_clock_stop and every other top-level and encoder test
+     - passing in CI with the timebase checker on
    * - C7
      - CI took 33 minutes on 8 cores with fixed job counts, so on a 2-core machine it would have run close to its limit.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
-     - .ci/run with every mutant row and every step passing, from a clean clone with an empty HOME: 12.6 minutes on an idle 8-core machine and 73.4 minutes under taskset -c 0,1 beside layout runs
+     - .ci/run from a clean clone with an empty HOME
+     - passing, 12.6 minutes on an idle 8-core machine and 73.4 minutes under taskset -c 0,1 beside layout runs
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
      - Each enable's condition is worked out a cycle ahead and held in flops, and the checker compares the flops with the old combinational result in every cycle.
-     - unit-backend and make tb-enc, passing with the checker on, and make synth-units (back end +286.0 ps of setup slack at the slow corner)
+     - unit-backend, make tb-enc, make synth-units
+     - passing with the checker on, back end +286.0 ps at the slow corner
    * - C9
      - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
      - high
      - The bench works out each hart's enable from its own APB transfers and logs it beside the ingress decisions. The model fails a group that is not traced while the hart is enabled, a group admitted or dropped while it is disabled, and a drop of a group that traces nothing, outside a stated window after each enable edge. The decode check no longer depends on the design having admitted a group.
-     - every top-level test of the CI list and reset_fabric_trace, passing, and make model-test, passing
+     - every top-level test of the CI list, reset_fabric_trace, make model-test
+     - passing
    * - C10
      - Layout of the encoder blocks with the boundary delays of the SDC. The delays are taken from an ideal clock edge, while each block's own clock tree reaches its flops 370 to 415 ps late. Every boundary input then needs about 300 ps of hold buffers (over 1,100 inputs in the front end, 1,663 in the back end), and every output flop loses the insertion from the 35% of the period left to the block.
      - high
-     - Partly at first. The blocks' timing repair was allowed hold buffers up to 80% of the instance count, and the pins were spread over the block edges, inputs on three and outputs on the fourth. The boundary budget was then reviewed (R23 to R25). Every port delay is now taken from the clock at the unit's own flops, and the hold repair hook has been removed.
-     - make pnr-enc_front, three runs: the first stopped at the hold buffer limit, the second and third passed the clock tree step and failed global routing (overflow 3,751, then 2,707 with the pin regions, where the outputs were 27.6 ps short of setup). make pnr-enc_back, two runs, failed on congestion and on the buffer limit. Superseded by R23 to R25
+     - Partly at first. The blocks' timing repair was allowed hold buffers up to 80% of the instance count, and the pins were spread over the block edges. The boundary budget was then reviewed (R23 to R25). Every port delay is now taken from the clock at the unit's own flops, and the hold repair hook has been removed.
+     - make pnr-enc_front and make pnr-enc_back with the earlier SDC
+     - failed in three front-end and two back-end runs (Sign-off, section Layout). Superseded by R23 to R25
    * - C11
      - The back end's pass flags and the former's pass flags, both added to drive the wide enables from flops, load from the queue head or the stage 4 values while no pass is there. The queue head is then a RAM word never written, so in the gate-level replay these flops left reset known and became unknown four cycles later, and with one netlist the unknown reached the outputs and the replay failed.
      - medium
      - The flags load a value only with an entry or a pass behind it and clear otherwise, and the back-end checker asserts that the s1 flags are low while s1 is empty.
-     - make gls (gls-encoder-sv48 and gls-encoder-sv39 on the new netlist), unit-backend and unit-former, and two deliberate test bugs on copies (the gating removed) killed by unit-backend
+     - make gls (gls-encoder-sv48, gls-encoder-sv39), unit-backend, unit-former, and two deliberate test bugs on copies (the gating removed)
+     - passing, both test bugs killed by unit-backend
    * - C12
      - The flattened encoder kept +241.5 ps of clk_core setup slack, short of the 250 ps margin, on the path from the back end's skid valid through the pass selects into the former's byte count of a new pass.
      - medium
      - The byte count of a pass is summed as a short tree of terms that each depend on few pass bits, with the map bytes from a table by map count, instead of adding the candidate lengths.
-     - make synth-encoder (+256.1 ps, worst path now the former's beat step), unit-former, unit-backend and every encoder test of the CI list
+     - make synth-encoder, unit-former, unit-backend and every encoder test of the CI list
+     - met (+262.2 ps, the worst path now the former's beat step) and passing
 
 Review of the layout constraints and FIFO write power
 -----------------------------------------------------
@@ -301,38 +347,44 @@ netlist, layout or log is kept in the repository.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - R23
      - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops 370 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
-     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed, and the blocks are placed at 35% utilization and a density of 0.55 (the back end now at 30%, with its macros placed by hand on the output side).
-     - make pnr-enc_front: routed, no DRC violation, 0 hold buffers, setup +152.8 ps (WC), hold +20.4 ps (BC). make pnr-enc_back: routed in the edge-row floorplan, no DRC violation, no hold buffer (8,527 before), setup +41.5 ps (WC), hold +32.0 ps (BC), after two attempts that failed global routing (R28 to R31). make pnr-fabric: routed, no DRC violation, setup and hold non-negative in both clocks at both corners
+     - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
+     - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
+     - met, each unit routed with no DRC violation in a run of its own. No hold buffer in either encoder unit. Front end setup +152.8 ps (WC) and hold +20.4 ps (BC), back end +41.5 ps and +32.0 ps
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high
      - Every port delay of a layout unit uses the same flop-level reference, the retire, stall, timebase and reset ports and the fabric's ports included.
-     - make pnr-enc_front, with no hold violation after the clock tree and no hold buffer in the routed unit
+     - make pnr-enc_front
+     - met, no hold violation after the clock tree and no hold buffer on ``rt_*``
    * - R25
      - One latency figure for every unit and corner fails. Front-end insertion is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
-     - make pnr-report: front end insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) after routing, back end 300 to 358 ps (WC) and 178 to 223 ps (BC) after routing, fabric side 144 to 167 ps (WC) and 80 to 98 ps (BC) in clk_core after routing, with its FIFO write valid keeping setup
+     - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
+     - met. Routed insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) in the front end, 300 to 358 ps and 178 to 223 ps in the back end, 144 to 167 ps and 80 to 98 ps in the fabric's clk_core, whose FIFO write valid keeps setup
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
      - medium
      - Block abstracts are reused only from the same build folder while a stamp of the hash of their sources matches. No flow output is committed, and make pnr-save is removed.
-     - make pnr-top2 not run (known issues). The stamp rules were exercised with a stub flow only
+     - make pnr-top2 after a change to an include file
+     - not run (known issues). The stamp rules were exercised with a stub flow only
    * - R27
-     - The FIFO stores the offered word at the write pointer in every core cycle with room, valid or not, even while its hart is disabled. Gating on the session alone still writes 600 million words a second for a hart that is enabled but filtered, or waiting for its start comparator.
+     - The FIFO stores the offered word at the write pointer in every core cycle with room, valid or not, even while its hart is disabled. Gating on the hart's enable alone still writes 600 million words a second for a hart that is enabled but filtered, or waiting for its start comparator.
      - medium
      - The store is gated by a FIFO-side flop of the back end's registered idle, which falls several cycles before the packer's first word of an admitted group and rises a cycle after the last.
-     - the FIFO checker's assertions (no word offered while the store is gated, no store after two idle cycles), which fire on the ungated store, with the cmp_* and enc_filter_syscall streams unchanged, and make formal-fifo
+     - the FIFO checker's assertions ``a_idle_no_store`` and ``a_wr_valid_stored``, bound in every top-level test, the cmp_* and enc_filter_syscall streams, and make formal-fifo
+     - passing in CI with the streams unchanged, and proved. The assertions fire on the ungated store
 
 Review of the back end's routing room
 -------------------------------------
@@ -342,37 +394,42 @@ capacity, because its sixteen register files block M1 to M4 and the
 block routed only up to M5. Two floorplans were then laid out side by
 side: one keeps M5 as the top layer and stands the macros in rows along
 the top and bottom edges with the pins clear of them, and the other
-keeps the macro columns and lets the back end route up to M6. One
-reviewer worked cases through both against the flow scripts, the
-platform's LEF and track definitions and copies of the runs' databases.
-Both signed off, and the edge-row floorplan is kept.
+keeps the macro columns and lets the back end route up to M6. Cases were
+worked through both against the flow scripts, the platform's LEF and
+track definitions and copies of the runs' databases. Both signed off,
+and the edge-row floorplan is kept.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 30 18
+   :widths: 4 32 7 27 16 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - status
    * - R28
      - The macros' M4 pins sit 0.012 um into each 0.048 um pitch, as the M4 tracks do, so a macro origin that is not a multiple of 0.048 um leaves every pin off the track grid. The top row of the first floorplan stood at y 146.61 um, 0.018 um off, and no M4 track crossed any of its 1,664 pins. Its detailed routing stopped in the first pass with 12 DRT-0255 errors, all in the top-row pin columns. The macro columns of the second attempt (rows at 12.15, 52.11, 92.07 and 132.03 um) were off the grid in the same way, which global routing does not see.
      - high
      - Macro origins are snapped to 0.432 um in x and 2.16 um in y, common multiples of the site, the row and the M3 to M5 track pitches.
-     - pin access on copies of both floorplans (no DRT-0418 after the fix, on-track access to all 208 pins of the macro), and make pnr-enc_back in both floorplans: every net routed, no router DRC violation
+     - pin access on copies of both floorplans, outside the make targets, and make pnr-enc_back in both floorplans
+     - met. No DRT-0418 after the fix, on-track access to all 208 pins of the macro, and every net routed with no router DRC violation
    * - R29
      - Both floorplans first added -allow_congestion to the global routing arguments, so that a few gcells over capacity would be left to the detailed router. Every global_route call resets the flag from its own arguments, and the flow's global-route step then runs incremental routes and antenna repair without it. On a copy with the layer capacity cut to 15%, the first call ended with overflow and routes, and the first incremental call left no routes and the parasitics estimate failed (EST-0005).
      - medium
      - The flag is removed. A layout must finish global routing within capacity, as the flow's default requires, before detailed routing.
-     - the same case on a database copy, outside the make targets. Both floorplans routed globally with no overflow without the flag
+     - the same case on a database copy, outside the make targets, and make pnr-enc_back
+     - failure reproduced on the copy. Both floorplans routed globally with no overflow without the flag
    * - R30
      - With the back end's supply pins moved to M6, the parent's grid still had M6 stripes and an M5-to-M6 connection for every block. In a test parent holding the M6 back end's abstract, pdngen stopped with PDN-0232 and PDN-0233.
      - high
-     - For the M6 floorplan, the parent adds M7 stripes and gives the M6 back end a grid that connects M6 to M7. The back end's abstract blocks M6, so the parent's M6 stripes stay off it. The kept edge-row floorplan keeps its supply pins on M5, so the parent's grid is unchanged.
-     - make pnr-link with the M6 back end and check_power_grid -floorplanning on the parent's floorplan, every block and RAM connected and no parent M6 stripe over a back end
+     - The M6 floorplan needed M7 stripes in the parent and a grid that connects the back end's M6 to M7. That floorplan is not kept. The kept edge-row floorplan has its supply pins on M5, so the parent's grid keeps its M6 stripes and the M7 stripes were removed.
+     - make pnr-link and check_power_grid -floorplanning on the parent's floorplan
+     - passed with the M6 back end, every block and RAM connected. Not rerun with the kept back end
    * - R31
      - The first pin file of the edge-row floorplan placed the outputs between fixed offsets from the core, not between the placed macro rows. Once the rows were snapped to the track grid, the output band ended 1.79 um from the top row instead of the 6 um its comment gave.
      - low
      - The pin file reads the placed macro boxes and keeps every pin stretch 6 um clear of them.
-     - make pnr-enc_back in the edge-row floorplan, whose pin placement log gives the stretches (inputs 0 to 39.79 um on the top and bottom edges, outputs 38.32 to 138.72 um on the right edge)
+     - make pnr-enc_back in the edge-row floorplan, whose pin placement log gives the stretches
+     - met. Inputs 0 to 39.79 um on the top and bottom edges, outputs 38.32 to 138.72 um on the right edge
