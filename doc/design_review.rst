@@ -1,9 +1,10 @@
 Design review
 =============
 
-We check the design by working concrete cases through it: requests that
-meet on one state, full queues, errors and resets in mid-operation, and
-the budgets recomputed. Each row is a fault shown by a failing case. The
+We review the design by working concrete cases through it, such as two
+requests on one state, a full queue, or an error or reset in
+mid-operation, and by recomputing its budgets. Each row is a fault shown
+by a failing case. The
 design was fixed before the RTL of that part was written, except in the
 closure review, which read the RTL as built. The last two columns give the
 test or run that covers the case and its result with the present tree. A
@@ -26,7 +27,7 @@ First review
    * - R1
      - A group at BMAP=1 and VA=64 with an overflow marker, a context change, a trap and an indirect jump needs far more than the two former cycles first allowed, and a 21 to 24 byte sync never fits a 16-byte carry.
      - high
-     - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. The packet format states the largest group.
+     - The former hands bytes to the packer, 16 a cycle with packets sliced, into a carry of at least 24 bytes. Packet format (section Largest group) states the largest group.
      - largest_group, enc_largest_group
      - passing in CI
    * - R2
@@ -218,7 +219,7 @@ flow files and the stock flow.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
      - make pnr-link, make pnr-top2
-     - make pnr-link reached the parent's floorplan with each block's model read at its own corner. make pnr-top2 not run (known issues)
+     - make pnr-link reached the parent's floorplan with each block's model read at its own corner, last with the M6 back end (R30). make pnr-top2 not run (known issues)
    * - R19
      - With 30% input and output delay on every port, each unit could spend 70% of the period on its half of a boundary path, 140% joined. fifo_free also reached fifo_wr_valid through the packer with no flop, so a path crossed the block boundary twice.
      - high
