@@ -4,12 +4,12 @@ Design review
 We review the design by working concrete cases through it, such as two
 requests on one state, a full queue, or an error or reset in
 mid-operation, and by recomputing its budgets. Each row is a fault shown
-by a failing case. The
-design was fixed before the RTL of that part was written, except in the
-closure review, which read the RTL as built. The last two columns give the
-test or run that covers the case and its result with the present tree. A
-run that has not been made says so, and the case is then also among the
-known issues (Sabang-TE, section Known issues).
+by a failing case. The design was fixed before the RTL of that part was
+written, except in the closure review, which read the RTL as built. The
+last two columns give the test or run that covers the case and its
+result with the present tree. A run that has not been made says so, and
+the case is then also among the known issues (Sabang-TE, section Known
+issues).
 
 First review
 ------------
