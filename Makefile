@@ -74,7 +74,7 @@ help:
 	@echo "make pnr-top2       the two-hart build joined through BLOCKS, reusing finished unit runs of the same hash (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
-	@echo "make pnr-report     sign-off table of every layout unit from the build folder, no flow needed"
+	@echo "make pnr-report     sign-off table of the units of make pnr from the build folder, no flow needed"
 	@echo "make gls            gate-level replays of the encoder units and the fabric in Icarus, routed where laid out (needs FLOW_HOME)"
 	@echo "make clean          remove build/"
 
@@ -526,8 +526,12 @@ pnr-link: flow-home
 # says which (needs FLOW_HOME for the cell models).
 .PHONY: pnr-report
 
+# The parent is a further check outside make pnr, so its row is printed
+# only when asked for (PNR_REPORT_UNITS="$(PNR_ALL_UNITS)").
+PNR_REPORT_UNITS ?= $(PNR_UNITS)
+
 pnr-report:
-	$(PYTHON) scripts/pnr_report.py --work $(abspath $(SYN_DIR)) $(PNR_ALL_UNITS)
+	$(PYTHON) scripts/pnr_report.py --work $(abspath $(SYN_DIR)) $(PNR_REPORT_UNITS)
 
 $(eval $(call fragment,dv/gls/gls.mk,gls))
 

@@ -722,8 +722,9 @@ Report
 ~~~~~~
 
 ``make pnr-report`` reads the build folder and prints one row for each
-unit: the front end and the back end under their block nicknames, the
-fabric side and the two-hart parent. A row gives the worst and total
+unit of ``make pnr``: the front end and the back end under their block
+nicknames and the fabric side. The two-hart parent gets a row too when
+``PNR_REPORT_UNITS`` names ``top2``. A row gives the worst and total
 negative setup and hold slack at each corner, the worst slack of each gray
 bus's maximum delay check, the clock insertion (minimum and maximum at
 each corner), cells, macros, area, utilization, the DRC count, run time

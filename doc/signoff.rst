@@ -36,7 +36,7 @@ STAGE=stage`` runs the sign-off check of one unit at one stage, also of a
 stopped run.
 
 ``make pnr-report`` reads the build folder and prints one row for each
-unit, with its slacks, DRC count, cells, utilization, clock insertion at
+unit of ``make pnr``, with its slacks, DRC count, cells, utilization, clock insertion at
 each corner, run time and peak memory. It fails on a missing unit, report
 or section. The layout table of Sabang-TE (section Layout) holds its
 figures. The port delays, the floorplan and the block reuse rules are in
