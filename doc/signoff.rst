@@ -250,8 +250,8 @@ against their bounds. The clk_core figures were setup +53.0 ps (WC) and
 +319.8 ps (BC) and hold +43.5 ps (WC) and +21.3 ps (BC). The clk_fabric
 figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 (WC) and +3.2 ps (BC). The present SDC changes the reference of the
-fabric's port delays too, so this sign-off must be repeated, and it has
-not been with the present tree (Sabang-TE, section Known issues).
+fabric's port delays too, so the fabric was laid out again under it
+(Runs with the present SDC above).
 
 Both encoder units failed.
 
@@ -451,7 +451,7 @@ none, so at zero delay a flop on the shallower tree can change before one
 on the deeper tree samples it. The failure was not analysed further, and
 it is among the known issues.
 
-In an earlier landing, ``make gls-fabric-axi`` ran the routed fabric side
+Before that, ``make gls-fabric-axi`` ran the routed fabric side
 and front end with the synthesized back end (2,000 groups a hart, 660 s of
 simulation on a loaded machine). Both streams equal the model up to the
 SLVERR, STATUS reads 0x9 with ERR_ADDR 0x8_0000_0800, and all 4,834 reset
@@ -490,33 +490,30 @@ blocks, so continuous assignments have no points of their own.
   k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
 * mutants M048 (two partitions), M004, M060 and M079, equivalent by eqy,
-  and M017, M040, M053, M066, M100 and M102, equivalent by SymbiYosys
-  miters of the original and the mutated unit from one reset
-  (``make formal-eqy-m017``, ``make formal-miter-mNNN``);
-* the partial results for M074, M085 and M094 (``make formal-miter-m074``,
-  ``make formal-miter-m085-unit``, ``make formal-miter-m094-lag``) and the
-  FIFO's reset lemma (``make formal-lemma-fifo-reset``).
+  and M017, M040, M053, M066, M074, M075, M085, M100 and M102, equivalent
+  by SymbiYosys miters of the original and the mutated unit from one
+  reset (``make formal-eqy-m017``, ``make formal-miter-mNNN``);
+* the lag proof and the difference cover of the waived M094 (``make
+  formal-miter-m094-lag``, ``make formal-miter-m094``) and the FIFO's
+  reset lemma (``make formal-lemma-fifo-reset``).
 
 ``make mutants`` runs every row of the mutant table
 (``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
 applied only to a copy of the RTL. The table has 91 rows (52 control, 39
-data). 77 are killed, 10 are proved equivalent (M004, M017, M040, M048,
-M053, M060, M066, M079, M100, M102), 2 are waived (M085, M094) and 2
-survive (M074, M075), each with its reason in the table's note column.
+data). 77 are killed, 13 are proved equivalent (M004, M017, M040, M048,
+M053, M060, M066, M074, M075, M079, M085, M100, M102), 1 is waived (M094)
+and none survives, each with its reason in the table's note column.
 M074 and M075 change the back end's idle and clear flops only in the
-first cycle after a core reset. The reset tests survive them with the
-sink of the unchanged design, and the partial proofs (``make
-formal-miter-m074``, ``make formal-lemma-fifo-reset``) stop short of the
-FIFO's read side and of the back end under those inputs. The waived rows
-differ only in outcomes that no legal test can tell apart: M085 in a
-timestamp of a cycle in which no hart can trace, and M094 in a reset
-bridge that comes up one cycle later, within the restart bound. Each row
-gives its proof and reason.
+first cycle after a core reset, and M085 a timestamp of a cycle in which
+no hart can trace. Their miters prove every output equal from one reset.
+The waived M094 differs only in a reset bridge that comes up one cycle
+later, within the restart bound, which no legal test can tell apart.
 M082 and M083 are killed by the trigger crossing's fabric reset window
 test (``make unit-regs``), now that the interface specification decides
 which pulses after a fabric reset are carried. The reset tests
 ``reset_core_first_access`` and ``reset_core_enable`` were written for
-M074, M075, M085 and M094 and do not kill them. The table's status column
+M074, M075, M085 and M094 and do not kill them, which the proofs above
+explain. The table's status column
 holds each row's last result. CI runs every row and prints the counts by
 outcome (91 rows: 77 killed, 13 equivalent, 1 waived, 0 survived), with
 the bench builds on a compiler cache so that a copy compiles only the
@@ -651,7 +648,7 @@ the 2-core run shared it, so its figure is an upper bound.
      - formal 2,916 s and 2,381 s, test 2,380 s and 1,738 s, units 425 s
        and 402 s, mutants 1,480 s and 2,858 s, elab 19 s, lint 14 s,
        coverage 26 s. Layout runs were pinned to the other six cores, and
-       an openroad session shared the two cores for part of the run.
+       an OpenROAD process shared the two cores for part of the run.
 
 The 8-core run was made on the tree just before this figure was
 written in, and the 2-core run on an earlier tree that differs from the
