@@ -261,12 +261,10 @@ endif
 formal: formal-fifo $(filter-out formal-fifo,$(FORMAL_ALL))
 
 # MUTANTS
-# The runner takes a slot of the job server for each mutant, so MUTANT_JOBS
-# only bounds it when make runs without -j. In CI each copy builds on one
-# slot, and the unit tests' results stand in for the unchanged runs, which
-# leaves tb-enc and the tb-run tests as the baselines that the runner makes
-# itself. CI runs every row of the table, and the compiler cache keeps each
-# copy's build to the files that its fault changed.
+# The runner takes a slot of the job server for every copy beyond its first
+# and runs at most MUTANT_JOBS copies at a time. In CI the unit tests'
+# results stand in for the unchanged runs, so the runner makes only the
+# baselines of tb-enc and of the tb-run tests.
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS ?= $(CI_CORES)
 MUTANT_MAKE_ARGS ?=

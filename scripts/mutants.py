@@ -19,6 +19,7 @@ WORK = os.path.join(BUILD, "mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status", "note"]
 TABLE_COMMENT = "# Deliberate test bugs. Each row is applied only to a copy of rtl/ in the build folder."
 ACCEPTED = ("equivalent", "waived")
+TIMEOUT_FACTOR, TIMEOUT_MIN, BASELINE_TIMEOUT = 4.0, 600.0, 1800.0  # seconds
 
 # The programs and tools always go to build/ (dv/progs.mk), and the retire
 # traces to the checkout's build folder. None depends on the RTL, so every
@@ -58,10 +59,6 @@ ASSIGN_LHS = re.compile(r"^(?:assign\s+|wire\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)
                         r"(?:\s*\[[^\]]*\])*\s*(?:<=|=)(?!=)")
 
 
-def depth_at(code, position):
-    return code[:position].count("(") - code[:position].count(")")
-
-
 def in_range_select(code, position):
     # Bounds of a part select set a width, so a fault there only breaks the build.
     opened = code.rfind("[", 0, position)
@@ -69,17 +66,6 @@ def in_range_select(code, position):
         return False
     closed = code.find("]", position)
     return closed >= 0 and ":" in code[opened:closed]
-
-
-def condition_span(code):
-    match = re.search(r"\bif\s*\(", code)
-    if match:
-        depth = 0
-        for index in range(match.end() - 1, len(code)):
-            depth += {"(": 1, ")": -1}.get(code[index], 0)
-            if code[index] == ")" and depth == 0:
-                return match.end(), index
-    return None
 
 
 def operator_sites(operator, code, in_reset):
@@ -90,11 +76,14 @@ def operator_sites(operator, code, in_reset):
     if operator == "le_to_lt":
         # The first <= outside parentheses is a nonblocking assignment.
         return [(match.start(), match.end(), " < ") for match in re.finditer(r" <= ", code)
-                if depth_at(code, match.start()) != 0]
+                if code.count("(", 0, match.start()) != code.count(")", 0, match.start())]
     if operator == "invert_condition":
-        span = condition_span(code)
-        if span and "rst" not in code[span[0]:span[1]]:
-            return [(span[0], span[1], "!(" + code[span[0]:span[1]] + ")")]
+        match, depth = re.search(r"\bif\s*\(", code), 0
+        for index in range(match.end() - 1, len(code)) if match else ():
+            depth += {"(": 1, ")": -1}.get(code[index], 0)
+            if depth == 0:
+                condition = code[match.end():index]
+                return [] if "rst" in condition else [(match.end(), index, "!(" + condition + ")")]
         return []
     if operator == "drop_not":
         return [(match.start(), match.end(), "") for match in re.finditer(r"!(?!=)(?=[A-Za-z_(])", code)
@@ -117,13 +106,10 @@ def stable_index(count, *parts):
 
 
 def line_class(code):
-    stripped = code.strip()
-    if re.search(r"\b(if|case|casez|casex)\b", stripped):
-        return "control"
-    match = ASSIGN_LHS.match(stripped)
-    if match and (set(match.group(1).lower().split("_")) & CONTROL_WORDS or "state" in match.group(1).lower()):
-        return "control"
-    return "data"
+    match = ASSIGN_LHS.match(code.strip())
+    name = match.group(1).lower() if match else ""
+    control = set(name.split("_")) & CONTROL_WORDS or "state" in name or re.search(r"\b(if|case|casez|casex)\b", code)
+    return "control" if control else "data"
 
 
 def candidate_lines(path):
@@ -170,9 +156,7 @@ def read_table(path):
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
-def write_rows(stream, rows, comment=False):
-    if comment:
-        stream.write(TABLE_COMMENT + "\n")
+def write_rows(stream, rows):
     writer = csv.DictWriter(stream, fieldnames=COLUMNS, lineterminator="\n")
     writer.writeheader()
     writer.writerows({key: row.get(key, "") for key in COLUMNS} for row in rows)
@@ -180,7 +164,8 @@ def write_rows(stream, rows, comment=False):
 
 def write_table(path, rows):
     with open(path, "w", newline="") as handle:
-        write_rows(handle, rows, comment=True)
+        handle.write(TABLE_COMMENT + "\n")
+        write_rows(handle, rows)
 
 
 def locate(row):
@@ -197,12 +182,13 @@ def locate(row):
     return min(matches, key=lambda number: abs(number - recorded)) if matches else None
 
 
-def mutated_text(path, row, line):
-    with open(path) as handle:
+def write_mutant(source, target, row, line):
+    with open(source) as handle:
         lines = handle.read().split("\n")
     original = lines[line - 1]
     lines[line - 1] = original[:len(original) - len(original.lstrip())] + row["new"] if row["new"] else ""
-    return "\n".join(lines)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
 
 
 # DRAW
@@ -217,8 +203,8 @@ def command_draw(args):
     for path in files:
         for number, text, code, in_reset in candidate_lines(path):
             body = code.strip()
-            edits = {operator: operator_sites(operator, body, in_reset) for operator in OPERATORS}
-            edits = {operator: sites for operator, sites in edits.items() if sites}
+            edits = {operator: sites for operator in OPERATORS
+                     if (sites := operator_sites(operator, body, in_reset))}
             if edits and (path, text) not in taken:
                 candidates[line_class(code)][(path, number)] = (text, body, edits)
 
@@ -253,19 +239,16 @@ def command_draw(args):
         for key in picked:
             path, line = key.rsplit(":", 1)
             text, body, edits = candidates[kind][(path, int(line))]
-            operators = [operator for operator in OPERATORS if operator in edits]
-            operator = operators[stable_index(len(operators), args.seed, path, text, "operator")]
+            operator = list(edits)[stable_index(len(edits), args.seed, path, text, "operator")]
             sites = edits[operator]
             start, end, replacement = sites[stable_index(len(sites), args.seed, path, text, "site")]
             new = "" if operator == "drop_reset_assignment" else \
                 text.replace(body, body[:start] + replacement + body[end:], 1)
             added.append({"id": "M%03d" % number, "unit": args.unit, "file": path, "line": line, "old": text,
-                          "new": new, "operator": operator, "class": kind, "test": args.test, "status": "new",
-                          "note": ""})
+                          "new": new, "operator": operator, "class": kind, "test": args.test, "status": "new"})
             number += 1
-    if not args.dry_run:
-        write_table(args.table, rows + added)
-        print("draw: %d rows added to %s" % (len(added), args.table))
+    write_table(args.table, rows + added)
+    print("draw: %d rows added to %s" % (len(added), args.table))
     write_rows(sys.stdout, added)
     return 0
 
@@ -293,21 +276,16 @@ class JobSlots:
     def take(self):
         if self.read_fd is None or self.own.acquire(blocking=False):
             return None
-        while True:
-            try:
-                token = os.read(self.read_fd, 1)
-            except InterruptedError:
-                continue
-            if token:
-                return token
+        token = b""
+        while not token:
+            token = os.read(self.read_fd, 1)
+        return token
 
     def give(self, token):
-        if self.read_fd is None:
-            return
-        if token is None:
-            self.own.release()
-        else:
+        if token:
             os.write(self.write_fd, token)
+        elif self.read_fd is not None:
+            self.own.release()
 
 
 def make_copy(folder, row=None, line=None):
@@ -323,10 +301,7 @@ def make_copy(folder, row=None, line=None):
             os.makedirs(os.path.dirname(os.path.join(folder, "build", name)), exist_ok=True)
             os.symlink(shared, os.path.join(folder, "build", name))
     if row:
-        path = os.path.join(folder, row["file"])
-        text = mutated_text(path, row, line)
-        with open(path, "w") as handle:
-            handle.write(text)
+        write_mutant(os.path.join(folder, row["file"]), os.path.join(folder, row["file"]), row, line)
 
 
 def run_test(folder, test, timeout, log_path, make_args):
@@ -349,20 +324,9 @@ def run_test(folder, test, timeout, log_path, make_args):
 
 def bench_written(folder, since):
     """Whether the copy's build wrote an executable, which a failed compile or link does not."""
-    for parent, _, names in os.walk(os.path.join(folder, "build")):
-        for path in (os.path.join(parent, name) for name in names):
-            if os.path.isfile(path) and os.access(path, os.X_OK) and os.path.getmtime(path) >= since:
-                return True
-    return False
-
-
-def table_problems(rows):
-    problems = ["%s is %s without a reason in note" % (row["id"], row["status"])
-                for row in rows if row["status"] in ACCEPTED and not row["note"]]
-    waived = sum(1 for row in rows if row["status"] == "waived")
-    if waived > 2:
-        problems.append("%d rows are waived, at most 2 may be" % waived)
-    return problems
+    return any(os.path.isfile(path) and os.access(path, os.X_OK) and os.path.getmtime(path) >= since
+               for parent, _, names in os.walk(os.path.join(folder, "build"))
+               for path in (os.path.join(parent, name) for name in names))
 
 
 def command_run(args):
@@ -371,39 +335,37 @@ def command_run(args):
     if not selected:
         print("run: no mutant selected from %s" % args.table, file=sys.stderr)
         return 1
-    problems = table_problems(rows)
+    problems = ["%s is %s without a reason in note" % (row["id"], row["status"])
+                for row in rows if row["status"] in ACCEPTED and not row["note"]]
+    waived = sum(row["status"] == "waived" for row in rows)
+    problems += ["%d rows are waived, at most 2 may be" % waived] if waived > 2 else []
     for problem in problems:
         print("table: " + problem)
     logs = os.path.join(WORK, "logs")
     os.makedirs(logs, exist_ok=True)
-    slots = JobSlots()
+    slots, lock, futures = JobSlots(), threading.Lock(), []
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    idle = threading.Condition()
-    budgets, failed, results, outstanding = {}, set(), {}, [0]
-
-    def accept(test, seconds, origin):
-        budgets[test] = max(args.min_timeout, args.timeout_factor * seconds)
-        print("baseline %-32s pass in %.0f s%s, mutant time-out %.0f s" % (test, seconds, origin, budgets[test]),
-              flush=True)
-
-    def finish(future):
-        if future.exception():
-            print("run: %s" % future.exception(), flush=True)
-        with idle:
-            outstanding[0] -= 1
-            idle.notify_all()
-
-    def on_slot(job, value):
-        token = slots.take()
-        try:
-            job(value)
-        finally:
-            slots.give(token)
+    budgets, failed, results = {}, set(), {}
 
     def launch(job, value):
-        with idle:
-            outstanding[0] += 1
-        pool.submit(on_slot, job, value).add_done_callback(finish)
+        def on_slot():
+            token = slots.take()
+            try:
+                job(value)
+            except Exception as error:
+                print("run: %s" % error, flush=True)
+            finally:
+                slots.give(token)
+        futures.append(pool.submit(on_slot))
+
+    def settle(test, seconds, origin, error=None, log_path=None):
+        if error:
+            failed.add(test)
+            print("baseline %-32s FAIL (%s), see %s" % (test, error, os.path.relpath(log_path, ROOT)), flush=True)
+        else:
+            budgets[test] = max(TIMEOUT_MIN, TIMEOUT_FACTOR * seconds)
+            print("baseline %-32s pass in %.0f s%s, mutant time-out %.0f s" % (
+                test, seconds, origin, budgets[test]), flush=True)
 
     def mutant(row):
         start, line, cpu = time.time(), locate(row), 0.0
@@ -412,31 +374,22 @@ def command_run(args):
         elif line is None:
             status = "gone"
         else:
-            folder = os.path.join(WORK, row["id"])
+            folder, log_path = os.path.join(WORK, row["id"]), os.path.join(logs, row["id"] + ".log")
             make_copy(folder, row, line)
-            log_path = os.path.join(logs, row["id"] + ".log")
             code, cpu = run_test(folder, row["test"], budgets[row["test"]], log_path, args.make_args)
             with open(log_path, errors="replace") as handle:
                 built = not BUILD_ERROR.search(handle.read()) and bench_written(folder, start)
             status = "timeout" if code is None else "survived" if code == 0 else "killed" if built \
                 else "build-error"
-            if not args.keep:
-                shutil.rmtree(folder)
+            shutil.rmtree(folder)
         print("%-5s %-8s %-22s %-12s %5.0f s %5.0f s cpu  %s:%s" % (
             row["id"], row["unit"], row["operator"], status, time.time() - start, cpu, row["file"],
             line or row["line"]), flush=True)
         results[row["id"]] = (status, line, time.time() - start, cpu)
 
-    def queue_mutants(test):
-        for row in selected:
-            if row["test"] == test:
-                launch(mutant, row)
-
-    # Baselines that start with the same make target share one unchanged
-    # copy, so that each bench is built there once: the first test builds
-    # it, and the others then run side by side. The mutants of a test are
-    # queued once its baseline is known, and are reported as no-baseline
-    # when it failed, or as error when the copy could not be made.
+    # Tests that start with the same make target share one unchanged copy.
+    # The first builds the bench there and the others then run side by side.
+    # Each test queues its mutants once its own result is known.
     def baselines(chain):
         folder = os.path.join(WORK, "baseline_" + re.sub(r"\W+", "_", chain[0].split()[0]))
         users = [len(chain)]
@@ -445,21 +398,17 @@ def command_run(args):
             log_path = os.path.join(logs, "baseline_%s.log" % re.sub(r"\W+", "_", test))
             start, code = time.time(), "error"
             try:
-                code, _ = run_test(folder, test, args.baseline_timeout, log_path, args.make_args)
+                code, _ = run_test(folder, test, BASELINE_TIMEOUT, log_path, args.make_args)
             finally:
-                if code == 0:
-                    accept(test, time.time() - start, "")
-                else:
-                    failed.add(test)
-                    print("baseline %-32s FAIL (%s), see %s" % (
-                        test, "time-out" if code is None else "exit %s" % code, os.path.relpath(log_path, ROOT)),
-                        flush=True)
-                queue_mutants(test)
-                with idle:
+                error = None if code == 0 else "time-out" if code is None else "exit %s" % code
+                settle(test, time.time() - start, "", error, log_path)
+                for row in selected:
+                    if row["test"] == test:
+                        launch(mutant, row)
+                with lock:
                     users[0] -= 1
-                    last = users[0] == 0
-                if last and not args.keep:
-                    shutil.rmtree(folder, ignore_errors=True)
+                    if users[0] == 0:
+                        shutil.rmtree(folder, ignore_errors=True)
 
         make_copy(folder)
         baseline(chain[0])
@@ -467,61 +416,54 @@ def command_run(args):
             launch(baseline, test)
 
     # A test that the calling make has just run on the checkout left
-    # NAME.pass with its seconds, or NAME.fail, and is not run again on an
-    # unchanged copy, because a copy differs from the checkout only in its
-    # RTL. The other baselines run first, top-level tests ahead and the test
-    # with the most rows first in its copy, and the mutants of the slowest
-    # shared tests start first.
-    tests = sorted({row["test"] for row in selected})
+    # NAME.pass with its seconds, or NAME.fail, and needs no unchanged copy.
+    # Top-level baselines start first, and then the mutants of the slowest
+    # shared tests.
     chains = {}
-    for test in tests:
+    for test in sorted({row["test"] for row in selected}):
         result = os.path.join(args.baseline_results or "", re.sub(r"\W+", "_", test))
         if args.baseline_results and os.path.exists(result + ".pass"):
             with open(result + ".pass") as handle:
-                accept(test, float(handle.read().split()[0]), " (shared)")
+                settle(test, float(handle.read().split()[0]), " (shared)")
         elif args.baseline_results and os.path.exists(result + ".fail"):
-            failed.add(test)
-            print("baseline %-32s FAIL (shared), see %s" % (test, os.path.relpath(result + ".fail", ROOT)))
+            settle(test, 0, "", "shared", result + ".fail")
         else:
             chains.setdefault(test.split()[0], []).append(test)
     for target in sorted(chains, key=lambda target: (not target.startswith("tb"), target)):
         launch(baselines, sorted(chains[target], key=lambda test: -sum(row["test"] == test for row in selected)))
     own = [test for chain in chains.values() for test in chain]
-    shared = [row for row in selected if row["test"] not in own]
-    for row in sorted(shared, key=lambda row: -budgets.get(row["test"], 0)):
-        launch(mutant, row)
-    with idle:
-        idle.wait_for(lambda: outstanding[0] == 0)
+    for row in sorted(selected, key=lambda row: -budgets.get(row["test"], 0)):
+        if row["test"] not in own:
+            launch(mutant, row)
+
+    # Only a running job launches another, so no job can start once every listed one is done.
+    while not all(future.done() for future in futures):
+        concurrent.futures.wait(list(futures))
     pool.shutdown()
 
     # REPORT
     # A row that the table lists as a survivor, or as equivalent or waived,
     # fails the run only when its result changes. Any other row fails it
     # unless it is killed.
-    outcome = {row["id"]: results.get(row["id"], ("error", None, 0.0, 0.0)) for row in selected}
+    kinds = {}
     with open(os.path.join(WORK, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
         writer.writerow(["id", "unit", "test", "result", "seconds", "cpu", "line"])
         for row in selected:
-            status, line, seconds, cpu = outcome[row["id"]]
+            status, line, seconds, cpu = results.setdefault(row["id"], ("error", None, 0.0, 0.0))
             writer.writerow([row["id"], row["unit"], row["test"], status, "%.0f" % seconds, "%.0f" % cpu, line or ""])
-    kinds = {}
-    for row in selected:
-        status = outcome[row["id"]][0]
-        known = status == "survived" and row["status"] in ACCEPTED + ("survived",)
-        kinds[row["id"]] = row["status"] if known else status if status == "killed" else "other"
-        if known and row["status"] == "survived":
-            print("known survivor %s (%s), listed in the known issues" % (row["id"], row["unit"]))
-        elif kinds[row["id"]] == "other":
-            print("not accepted %s (%s): %s, the table says %s" % (row["id"], row["unit"], status, row["status"]))
-    counts = [sum(kind == name for kind in kinds.values())
-              for name in ("killed", "equivalent", "waived", "survived", "other")]
+            known = status == "survived" and row["status"] in ACCEPTED + ("survived",)
+            kinds[row["id"]] = row["status"] if known else status if status == "killed" else "other"
+            if known and row["status"] == "survived":
+                print("known survivor %s (%s), listed in the known issues" % (row["id"], row["unit"]))
+            elif kinds[row["id"]] == "other":
+                print("not accepted %s (%s): %s, the table says %s" % (row["id"], row["unit"], status, row["status"]))
+    counts = [list(kinds.values()).count(name) for name in ("killed", "equivalent", "waived", "survived", "other")]
     print("mutants: %d rows, %d killed, %d equivalent, %d waived, %d survived, %d other" % (len(selected), *counts))
     if args.record:
         for row in selected:
-            status, line = outcome[row["id"]][:2]
-            if line:
-                row["line"] = str(line)
+            status, line = results[row["id"]][:2]
+            row["line"] = str(line) if line else row["line"]
             if status != "no-baseline" and not (status == "survived" and row["status"] in ACCEPTED):
                 row["status"] = status
         write_table(args.table, rows)
@@ -549,8 +491,7 @@ def command_apply(args):
         sys.exit("apply: the line of %s is gone from %s" % (args.id, rows[0]["file"]))
     os.makedirs(args.out, exist_ok=True)
     target = os.path.join(args.out, os.path.basename(rows[0]["file"]))
-    with open(target, "w") as handle:
-        handle.write(mutated_text(os.path.join(ROOT, rows[0]["file"]), rows[0], line))
+    write_mutant(os.path.join(ROOT, rows[0]["file"]), target, rows[0], line)
     print("apply: %s at %s:%d written to %s" % (args.id, rows[0]["file"], line, target))
     return 0
 
@@ -567,15 +508,10 @@ def main():
     draw.add_argument("--files", nargs="+", required=True, help="RTL file globs of the unit")
     draw.add_argument("--test", required=True, help="make target and variables that catch the fault")
     draw.add_argument("--seed", default="1")
-    draw.add_argument("--dry-run", action="store_true", help="print the rows without adding them")
 
     run = commands.add_parser("run", parents=[common], help="apply each row to a copy and run its test")
-    run.add_argument("--id", action="append")
+    run.add_argument("--id", action="append", help="run only this row, repeatable")
     run.add_argument("--record", action="store_true", help="write the results into the status column")
-    run.add_argument("--keep", action="store_true", help="keep the copies")
-    run.add_argument("--min-timeout", type=float, default=600.0)
-    run.add_argument("--timeout-factor", type=float, default=4.0)
-    run.add_argument("--baseline-timeout", type=float, default=1800.0)
     run.add_argument("--jobs", type=int, default=1, help="copies built and run side by side")
     run.add_argument("--make-args", nargs="*", default=[], help="variables added to each copy's make command")
     run.add_argument("--baseline-results", help="folder of NAME.pass and NAME.fail of tests already run")
