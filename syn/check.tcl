@@ -7,13 +7,13 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # before routing is timed with parasitics estimated from the placement, so
 # that a stopped run still gets a report.
 set stage $::env(SBT_STAGE)
-set stems {synth 1_synth floorplan 2_floorplan place 3_place cts 4_cts grt 5_1_grt final 6_final}
-if {![dict exists $stems $stage]} {
-  puts "unknown stage $stage, expected one of [dict keys $stems]"
+set stages {synth floorplan place cts grt final}
+set order [lsearch -exact $stages $stage]
+if {$order < 0} {
+  puts "unknown stage $stage, expected one of $stages"
   exit 1
 }
-set order [lsearch [dict keys $stems] $stage]
-set odb [dict get $stems $stage].odb
+set odb [lindex {1_synth 2_floorplan 3_place 4_cts 5_1_grt 6_final} $order].odb
 set sdc_file [lindex [find_sdc_file $odb] 1]
 if {$sdc_file eq ""} {
   puts "no SDC file for $odb"
@@ -29,26 +29,24 @@ if {$stage eq "final"} {
   estimate_parasitics -placement
   set parasitics "parasitics estimated from placement"
 }
-set propagated [expr {$order >= 3}]
-if {$propagated} {
+if {$order >= 3} {
   set_propagated_clock [all_clocks]
 }
-set clocks {}
-foreach clock {clk_core clk_fabric} {
-  if {[llength [get_clocks -quiet $clock]]} {
-    lappend clocks $clock
-  }
-}
-set groups $clocks
-if {$order >= 2} {
-  lappend groups asynchronous
-}
+set clocks [lmap clock {clk_core clk_fabric} {
+  if {![llength [get_clocks -quiet $clock]]} continue
+  set clock
+}]
+set groups [concat $clocks [expr {$order >= 2 ? "asynchronous" : ""}]]
 
 set report [open $::env(SBT_REPORT) w]
-set block [ord::get_db_block]
 set failed 0
-puts $report "$::env(DESIGN_NAME) after $stage, [llength [$block getInsts]] instances,\
+puts $report "$::env(DESIGN_NAME) after $stage, [llength [[ord::get_db_block] getInsts]] instances,\
   timed as one netlist with $parasitics"
+
+proc fail {text} {
+  puts $::report $text
+  set ::failed 1
+}
 
 # UNIT SIZES
 # Cells are counted by the module that holds them in the synthesized
@@ -60,24 +58,24 @@ proc visit {module path} {
   if {$module eq "sbt_encoder" && $path ne ""} {
     lappend encoder_paths $path
   }
-  lassign [dict get $size_own $module] cells macros
+  set whole [dict get $size_own $module]
   foreach {type instance} [dict get $size_children $module] {
-    lassign [visit $type [string trimleft $path/$instance /]] child_cells child_macros
-    incr cells $child_cells
-    incr macros $child_macros
+    set whole [lmap total $whole part [visit $type [string trimleft $path/$instance /]] {expr {$total + $part}}]
   }
-  dict set size_whole $module [list $cells $macros]
-  return [list $cells $macros]
+  dict set size_whole $module $whole
+  return $whole
 }
 
-proc size_row {report label copies cells macros budget} {
+proc size_row {label copies cells macros budget} {
   set result [expr {$budget eq "" ? "-" : $cells > $budget ? "over" : "pass"}]
-  puts $report [format "%-26s %6s %9s %7d %9s  %s" $label $copies $cells $macros $budget $result]
-  return [expr {$result eq "over"}]
+  puts $::report [format "%-26s %6s %9s %7d %9s  %s" $label $copies $cells $macros $budget $result]
+  if {$result eq "over"} {
+    set ::failed 1
+  }
 }
 
-proc report_sizes {report top netlist} {
-  global size_own size_children size_copies size_whole
+proc report_sizes {top netlist} {
+  global report size_own size_children size_copies size_whole
   set blackboxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : {}}]
   set handle [open $netlist]
   while {[gets $handle line] >= 0} {
@@ -88,9 +86,7 @@ proc report_sizes {report top netlist} {
     }
   }
   close $handle
-  foreach name {size_own size_children size_copies size_whole} {
-    set $name [dict create]
-  }
+  lassign {} size_own size_children size_copies size_whole
   dict for {module list} $instances {
     set counts {0 0}
     dict set size_children $module {}
@@ -108,93 +104,86 @@ proc report_sizes {report top netlist} {
 
   puts $report ""
   puts $report [format "%-26s %6s %9s %7s %9s  %s" unit copies cells macros budget result]
-  set budgets {sbt_ras 15000 sbt_former 25000}
-  set over 0
-  set queues {0 0}
+  set budgets [dict create sbt_ras 15000 sbt_former 25000 sbt_evq "" sbt_bq "" $top "" \
+    sbt_encoder [expr {[dict exists $size_children sbt_encoder] \
+    && [llength [dict get $size_children sbt_encoder]] ? 30000 : ""}]]
+  set queue_cells 0
+  set queue_macros 0
   dict for {module copies} $size_copies {
     lassign [dict get $size_own $module] cells macros
     if {$module in {sbt_evq sbt_bq}} {
-      set queues [list [expr {[lindex $queues 0] + $cells}] [expr {[lindex $queues 1] + $macros}]]
-      set budget ""
-    } elseif {$module eq "sbt_encoder"} {
-      set budget [expr {[llength [dict get $size_children $module]] ? 30000 : ""}]
-    } elseif {$module eq $top} {
-      set budget ""
-    } else {
-      set budget [expr {[dict exists $budgets $module] ? [dict get $budgets $module] : 30000}]
+      incr queue_cells $cells
+      incr queue_macros $macros
     }
     set label [expr {$module in [list $top sbt_encoder] ? "$module own logic" : $module}]
-    incr over [size_row $report $label $copies $cells $macros $budget]
+    set budget [expr {[dict exists $budgets $module] ? [dict get $budgets $module] : 30000}]
+    size_row $label $copies $cells $macros $budget
     if {$module eq "sbt_encoder"} {
-      incr over [size_row $report "sbt_encoder whole" $copies {*}[dict get $size_whole $module] 120000]
+      size_row "sbt_encoder whole" $copies {*}[dict get $size_whole $module] 120000
     }
   }
-  if {[lindex $queues 0] || [lindex $queues 1]} {
-    incr over [size_row $report "sbt_evq and sbt_bq" "" {*}$queues 15000]
+  if {$queue_cells || $queue_macros} {
+    size_row "sbt_evq and sbt_bq" "" $queue_cells $queue_macros 15000
   }
   lassign [dict get $size_whole $top] cells macros
   puts $report [format "%-26s %6d %9d %7d" "whole design" 1 $cells $macros]
   if {$top ne "sbt_encoder" && [dict exists $size_whole sbt_encoder]} {
     set total [expr {$cells + $macros}]
-    lassign [dict get $size_whole sbt_encoder] encoder_cells encoder_macros
-    set encoder [expr {$encoder_cells + $encoder_macros}]
+    set encoder [tcl::mathop::+ {*}[dict get $size_whole sbt_encoder]]
     set count [dict get $size_copies sbt_encoder]
     puts $report ""
     puts $report "instances: $total in all, $encoder in each of $count encoders,\
       [expr {$total - $count * $encoder}] in the rest"
   }
   puts $report ""
-  return $over
 }
 
 set encoder_paths {}
-if {$stage eq "synth" && [report_sizes $report $::env(DESIGN_NAME) $::env(RESULTS_DIR)/1_2_yosys.v]} {
-  set failed 1
+if {$stage eq "synth"} {
+  report_sizes $::env(DESIGN_NAME) $::env(RESULTS_DIR)/1_2_yosys.v
 }
 
 # SLACK
 # Worst slack per clock, corner and delay type, over every endpoint or
 # over the endpoints given. Recovery and removal checks have no clock of
 # their own.
-proc report_slack {report groups endpoints} {
-  set failed 0
+proc worst_slack {args} {
+  set paths [find_timing_paths -group_path_count 1 {*}$args]
+  return [expr {[llength $paths] ? [get_property [lindex $paths 0] slack] : ""}]
+}
+
+proc report_slack {groups endpoints judged} {
+  global report failed
   set to [expr {[llength $endpoints] ? [list -to $endpoints] : {}}]
   foreach group $groups {
     set period [expr {$group eq "asynchronous" ? "-" \
       : [format %.0f [get_property [get_clocks $group] period]]}]
     foreach corner $::env(CORNERS) {
       foreach delay {max min} {
-        set paths [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
-          -group_path_count 1 {*}$to]
-        if {![llength $paths]} {
+        set slack [worst_slack -path_group $group -path_delay $delay -corner $corner {*}$to]
+        if {$slack eq ""} {
           puts $report [format "%-12s %9s  %-3s %-3s no constrained path" $group "" $corner $delay]
-          if {$group ne "asynchronous"} {
-            set failed 1
-          }
-          continue
+        } else {
+          puts $report [format "%-12s %6s ps  %-3s %-3s worst slack %8.1f ps" $group $period \
+            $corner $delay $slack]
         }
-        set slack [get_property [lindex $paths 0] slack]
-        puts $report [format "%-12s %6s ps  %-3s %-3s worst slack %8.1f ps" $group $period \
-          $corner $delay $slack]
-        if {$slack < 0} {
+        if {$judged && ($slack eq "" ? $group ne "asynchronous" : $slack < 0)} {
           set failed 1
         }
       }
     }
   }
-  return $failed
 }
 
 # A synthesized netlist with kept units has paths that ABC could not
 # optimize across, so its slacks are printed for reference only and the
 # flattened netlist of the same unit is judged instead.
-set kept [expr {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""}]
-if {$stage eq "synth" && $kept} {
+set kept [expr {$stage eq "synth" && [info exists ::env(SYNTH_KEEP_MODULES)] \
+  && $::env(SYNTH_KEEP_MODULES) ne ""}]
+if {$kept} {
   puts $report "units kept as modules, slacks for reference only"
-  report_slack $report $groups {}
-} elseif {[report_slack $report $groups {}]} {
-  set failed 1
 }
+report_slack $groups {} [expr {!$kept}]
 
 # Before placement the total would count the unbuffered reset paths.
 if {$order >= 2} {
@@ -228,9 +217,7 @@ if {[llength $encoder_paths]} {
   }
   puts $report ""
   puts $report "outside the [llength $encoder_paths] encoders, [llength $endpoints] endpoints"
-  if {[report_slack $report $groups $endpoints]} {
-    set failed 1
-  }
+  report_slack $groups $endpoints 1
 }
 
 # CLOCK INSERTION
@@ -250,29 +237,27 @@ proc clock_arrival {clock corner pin} {
 }
 
 puts $report ""
-if {!$propagated} {
+if {$order < 3} {
   puts $report "clock insertion not known before the clock tree, clocks ideal"
 } else {
   set handle [open $sdc_file]
   set pattern {get_clocks \{([^\}]+)\}\][^\n]* -reference_pin \[get_pins \{([^\}]+)\}\]}
+  set references {}
   foreach {- clock pin} [regexp -all -inline $pattern [read $handle]] {
     dict set references $clock $pin
   }
   close $handle
   puts $report "clock insertion at the flops and at the port delay reference pin"
   foreach clock $clocks {
-    set flops {}
-    foreach pin [all_registers -clock [get_clocks $clock] -clock_pins -edge_triggered] {
+    set flops [lmap pin [all_registers -clock [get_clocks $clock] -clock_pins -edge_triggered] {
       set library [get_name [get_property [get_property [get_cells -of_objects $pin] liberty_cell] library]]
-      if {[string match asap7sc7p5t* $library]} {
-        lappend flops $pin
-      }
-    }
-    set reference [expr {[info exists references] && [dict exists $references $clock] \
+      if {![string match asap7sc7p5t* $library]} continue
+      set pin
+    }]
+    set reference [expr {[dict exists $references $clock] \
       ? [get_pins -quiet [dict get $references $clock]] : ""}]
     if {![llength $flops] || ![llength $reference]} {
-      puts $report [format "  %-12s no flop or no reference pin" $clock]
-      set failed 1
+      fail [format "  %-12s no flop or no reference pin" $clock]
       continue
     }
     foreach corner $::env(CORNERS) {
@@ -293,13 +278,8 @@ if {!$propagated} {
 
 # HOLD BUFFERS
 # The resizer names each hold buffer it inserts hold and a number.
-set hold_buffers 0
-foreach cell [get_cells -quiet hold*] {
-  if {[regexp {^hold\d+$} [get_name $cell]]} {
-    incr hold_buffers
-  }
-}
-puts $report "hold buffers $hold_buffers"
+set names [lmap cell [get_cells -quiet hold*] {get_name $cell}]
+puts $report "hold buffers [llength [lsearch -all -regexp $names {^hold\d+$}]]"
 
 # CROSSINGS
 # Every gray-coded bus is held to a maximum delay between the clocks. Its
@@ -319,7 +299,6 @@ puts $report "gray bus maximum delays"
 foreach {label cell_pattern port_pattern required} $crossings {
   # Data pins only, because the reset pins of the same flops carry
   # recovery checks, which are not crossings.
-  set targets {}
   set pins {}
   foreach cell [expr {$cell_pattern eq "" ? {} : [get_cells -hierarchical -quiet $cell_pattern]}] {
     lappend pins {*}[get_pins -quiet -of_objects $cell -filter "name == D"]
@@ -331,21 +310,15 @@ foreach {label cell_pattern port_pattern required} $crossings {
     set targets [list [expr {[get_property [lindex $ports 0] direction] eq "output" ? "-to" : "-from"}] $ports]
   } else {
     if {$required && "clk_fabric" in $clocks} {
-      puts $report [format "  %-22s missing" $label]
-      set failed 1
+      fail [format "  %-22s missing" $label]
     }
     continue
   }
   foreach corner $::env(CORNERS) {
-    set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 {*}$targets]
-    if {![llength $paths]} {
-      puts $report [format "  %-22s %-3s no constrained path" $label $corner]
-      set failed 1
-      continue
-    }
-    set slack [get_property [lindex $paths 0] slack]
-    puts $report [format "  %-22s %-3s worst slack %8.1f ps" $label $corner $slack]
-    if {$slack < 0} {
+    set slack [worst_slack -path_delay max -corner $corner {*}$targets]
+    puts $report [format "  %-22s %-3s %s" $label $corner \
+      [expr {$slack eq "" ? "no constrained path" : [format "worst slack %8.1f ps" $slack]}]]
+    if {$slack eq "" || $slack < 0} {
       set failed 1
     }
   }
@@ -357,19 +330,16 @@ if {$stage ne "final"} {
 } else {
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {![file exists $drc_file]} {
-    puts $report "no router DRC report"
-    set failed 1
+    fail "no router DRC report"
   } elseif {[file size $drc_file] > 0} {
-    puts $report "router DRC violations, see [file tail $drc_file]"
-    set failed 1
+    fail "router DRC violations, see [file tail $drc_file]"
   } else {
     puts $report "router DRC report empty"
   }
-  if {![design_is_routed]} {
-    puts $report "unrouted nets"
-    set failed 1
-  } else {
+  if {[design_is_routed]} {
     puts $report "every net routed"
+  } else {
+    fail "unrouted nets"
   }
 }
 
