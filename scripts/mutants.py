@@ -443,8 +443,9 @@ def command_run(args):
 
     # REPORT
     # A row that the table lists as a survivor, or as equivalent or waived,
-    # fails the run only when its result changes. Any other row fails it
-    # unless it is killed.
+    # fails the run when its result changes, a kill included, because a
+    # killed row is then neither equivalent nor waived. Any other row fails
+    # it unless it is killed.
     kinds = {}
     with open(os.path.join(WORK, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
@@ -453,7 +454,8 @@ def command_run(args):
             status, line, seconds, cpu = results.setdefault(row["id"], ("error", None, 0.0, 0.0))
             writer.writerow([row["id"], row["unit"], row["test"], status, "%.0f" % seconds, "%.0f" % cpu, line or ""])
             known = status == "survived" and row["status"] in ACCEPTED + ("survived",)
-            kinds[row["id"]] = row["status"] if known else status if status == "killed" else "other"
+            killed = status == "killed" and row["status"] not in ACCEPTED + ("survived",)
+            kinds[row["id"]] = row["status"] if known else "killed" if killed else "other"
             if known and row["status"] == "survived":
                 print("known survivor %s (%s), listed in the known issues" % (row["id"], row["unit"]))
             elif kinds[row["id"]] == "other":
