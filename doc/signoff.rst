@@ -523,9 +523,10 @@ Top-level test limits
 ---------------------
 
 ``enable_midloop`` traces harts 0 to 4 only. With seed 15 (``make test
-TEST=enable_midloop SEED=15``) hart 7 is enabled at core cycle 5,675,
-after its last group at 4,110, and the programs of harts 5 and 6 also end
-before their enables.
+TEST=enable_midloop SEED=15``) the programs of harts 5 to 7 end before
+their enables, so their sim.log lines read "no group presented while
+enabled, so not decoded" (hart 7's last group is at core cycle 4,110 in
+its record file).
 
 Each ``cmp_*`` run of the CI list (``make test``) spends 85 to 93% of its
 simulated time reading a 36 to 64 KB sink image back through the APB
@@ -602,6 +603,10 @@ memory with this debugger sequence::
    wr SBT_SYNC_PER 4096; wr SBT_CTRL EN|SINK_AXI|WRAP
    ... wr SBT_CTRL FLUSH; poll SBT_STATUS.IDLE; rd SBT_SINK_WPTR
 
+Each HART_CFG write is 0x0F821030, which keeps PRIV at its reset value
+0xF. A word of the four named fields alone has PRIV 0, which is accepted
+and traces nothing. SINK_BASE, SINK_SIZE and SINK_WPTR are each two
+32-bit registers (``_LO`` and ``_HI``), written or read low half first.
 HART_EN resets with one bit set for each present hart (Interface
 specification, section Registers), so the sequence traces every hart
 without a write of HART_EN. Every hart replays one program whole, and
