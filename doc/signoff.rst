@@ -56,6 +56,18 @@ the reference pin, so every step of the flow reads it.
 Runs with the present SDC
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+``make pnr JOBS=7`` passed as one run in one build folder, on seven cores
+of an otherwise idle 8-core machine, in 1 h 19 min with a peak of 19.8 GB.
+It laid out the front end (40 min) and the fabric side (35 min) from the
+start. The back end's stamp in the build folder named the tree's hash and
+a finished run, so its layout was reused as the flow's block rule reuses
+any finished run. That run had been made in another build folder of the
+same hash and was copied in. Every unit's sign-off check ran again and
+passed, and ``make pnr-report`` printed all three rows from the folder.
+The front end and the fabric side gave exactly the slacks, cell counts
+and insertion of their earlier runs below, and their detailed routers
+took the same number of passes from the same first count of violations.
+
 ``make pnr-enc_front`` routed the front end with every net routed and no
 router DRC violation. After routing it keeps setup +152.8 ps (WC) and
 +381.1 ps (BC) and hold +52.4 ps (WC) and +20.4 ps (BC) in clk_core, and
@@ -66,8 +78,8 @@ its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
 insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to 170.0
 ps. Global routing had no overflow, and detailed routing needed six passes
 to reach no violation (13,945 violations after the first). The run took 2
-h 44 min with a peak of 19.0 GB, on a machine shared with proofs and bench
-builds, so the run time is long.
+h 44 min with a peak of 19.0 GB on a machine shared with proofs and bench
+builds, and 40 min with a peak of 18.4 GB in the ``make pnr`` run.
 
 ``make pnr-enc_back`` was run twice with the present SDC. The first
 attempt, at 35% utilization with the macro placer's own placement,
@@ -157,13 +169,9 @@ macros at 31.2% utilization (12,475 um2). Its clk_core flops see 144 to
 167 ps (WC) and 80 to 98 ps (BC) of insertion, and its clk_fabric flops
 266 to 318 ps (WC) and 160 to 198 ps (BC). Detailed routing reached no
 violation in its seventh pass (10,544 violations after the first, 9
-after the fourth). The run took 2 h 34 min with a peak of 19.5 GB, beside the back
-end's early steps and test jobs.
-
-The front end's and the fabric's build folders are not kept. The front
-end's stamp named hash 79ebfd61ba058204, which is the present tree's. The
-fabric's stamp was not recorded, but its hash (6ed2971380f5a689) has
-not changed in the tree's history since before its run started.
+after the fourth). The run took 2 h 34 min with a peak of 19.5 GB beside the back
+end's early steps and test jobs, and 35 min with a peak of 19.4 GB in the
+``make pnr`` run.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
