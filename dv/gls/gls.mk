@@ -25,6 +25,20 @@ GLS_FABRIC_NETLIST ?= $(if $(wildcard $(GLS_ROUTED_FABRIC)),$(GLS_ROUTED_FABRIC)
 GLS_PLATFORM = $(FLOW_HOME)/platforms/asap7
 GLS_CELL_MODELS = $(filter-out %/dff.v %/empty.v,$(wildcard $(GLS_PLATFORM)/verilog/stdcell/*.v))
 GLS_SEQ_LIBERTY = $(wildcard $(GLS_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+
+# CLOCK-TO-OUTPUT DELAY
+# Without SDF every cell has zero delay, so in a routed netlist a flop on
+# fewer clock tree levels would change before a flop or macro on more
+# levels samples it. The build compiles a copy of the sequential models in
+# which flop and latch outputs change GLS_FLOP_DELAY_PS after the edge,
+# after the tree has settled and far inside the shortest period. Clock
+# gates keep zero delay, so the tree stays balanced. The macro models
+# write their outputs by nonblocking assignment and need no delay.
+GLS_FLOP_DELAY_PS ?= 10
+GLS_SEQ_MODEL = $(foreach model,$(GLS_CELL_MODELS),$(if $(findstring _SEQ_,$(notdir $(model))),$(model)))
+GLS_COMB_MODELS = $(filter-out $(GLS_SEQ_MODEL),$(GLS_CELL_MODELS))
+GLS_FLOP_MODELS = $(PYTHON) dv/gls/gls_flop_delay.py --model $(GLS_SEQ_MODEL) \
+  --delay-ps $(GLS_FLOP_DELAY_PS) -o $(1)/seq_cells.v || exit 1
 GLS_MACRO_MODELS := rtl/lib/sim/fakeregfile_64x64.v rtl/lib/sim/fakeregfile_128x64.v \
   rtl/lib/sim/fakeram_256x128.v
 
@@ -54,37 +68,48 @@ GLS_BACK_INSTANCE = $(call GLS_INSTANCE_OF,sbt_enc_back)
 
 # NETLIST KINDS
 # A unit counts as routed only when its netlist is the routed one of this
-# build folder and the stamp beside it names a finished layout of the
-# tree's hash, because a layout of older RTL keeps its 6_final.v until the
-# unit is laid out again. A build copies each netlist and records its
-# kind, and every result line names the kinds, so only a run on the three
-# routed netlists reads as the routed sign-off. The call takes the unit,
-# the netlist, the routed netlist of the build folder and the target.
+# build folder, the stamp beside it names a finished layout of the tree's
+# hash, and the unit's sign-off report, written after that stamp, says the
+# checks passed. A layout of older RTL keeps its 6_final.v until the unit
+# is laid out again, and the stamp reads finished before make pnr-UNIT has
+# run the sign-off check. Any other routed netlist is stale. A build
+# copies each netlist and records its kind, and every result line names
+# the kinds, so only a run on the three routed netlists reads as the
+# routed sign-off. The call takes the unit, the netlist, the routed
+# netlist of the build folder and the target.
 GLS_HASH = $(PYTHON) scripts/pnr_hash.py --work $(abspath $(BUILD_DIR)/syn)
 define GLS_NETLIST_KIND
-source=$(2); routed=$(3); \
+unit=$(1); source=$(2); routed=$(3); \
 if [ "$$(realpath -m $$source)" = "$$(realpath -m $$routed)" ]; then \
-  tree=$$($(GLS_HASH) $(1)) || { echo "FAIL: $(4) cannot hash the tree's $(1) unit"; exit 1; }; \
-  stamp="no stamp"; \
-  if [ -f $$(dirname $$routed)/pnr_hash.txt ]; then \
-    stamp="stamp $$(cat $$(dirname $$routed)/pnr_hash.txt)"; \
+  tree=$$($(GLS_HASH) $$unit) || { echo "FAIL: $(4) cannot hash the tree's $$unit unit"; exit 1; }; \
+  stamp=$$(dirname $$routed)/pnr_hash.txt; \
+  report=$(BUILD_DIR)/syn/$${unit}_final.txt; \
+  if [ ! -f $$stamp ]; then \
+    reason="it has no layout stamp"; \
+  elif [ "$$(cat $$stamp)" != "$$tree finished" ]; then \
+    reason="its stamp reads '$$(cat $$stamp)', not a finished layout of the tree's hash $$tree"; \
+  elif ! grep -q '^sign-off checks passed' $$report 2>/dev/null; then \
+    reason="$$report does not say that the sign-off checks passed (make pnr-$$unit)"; \
+  elif [ ! $$report -nt $$stamp ]; then \
+    reason="$$report is older than the layout stamp (make pnr-check UNIT=$$unit)"; \
+  else \
+    reason=; \
   fi; \
-  if [ "$$stamp" = "stamp $$tree finished" ]; then \
+  if [ -z "$$reason" ]; then \
     kind=routed; \
   else \
     kind=stale; \
-    echo "$(4): the routed $(1) netlist $$routed is not from a finished layout of the tree's" \
-      "hash $$tree ($$stamp), so it does not count as routed"; \
+    echo "$(4): the routed $$unit netlist $$routed is stale, because $$reason"; \
   fi; \
 elif [ -s $$routed ]; then \
   kind=substitute; \
-  echo "$(4): $(1) from $$source as given, in place of the routed netlist $$routed"; \
+  echo "$(4): $$unit from $$source as given, in place of the routed netlist $$routed"; \
 else \
   case $$source in \
   */1_2_yosys.v) kind=synthesized;; \
   *) kind=substitute;; \
   esac; \
-  echo "$(4): no routed $(1) netlist $$routed, so the run falls back to the $$kind netlist $$source"; \
+  echo "$(4): no routed $$unit netlist $$routed, so the run falls back to the $$kind netlist $$source"; \
 fi
 endef
 
@@ -129,7 +154,9 @@ gls-encoder: gls-encoder-sv48 gls-encoder-sv39
 gls-fabric: gls-fabric-buffer gls-fabric-axi
 
 GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
-  || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }
+  || { echo "FAIL: no ASAP7 cell models or Liberty file under $(GLS_PLATFORM)"; exit 1; }; \
+  test $(words $(GLS_SEQ_MODEL)) -eq 1 \
+  || { echo "FAIL: no single sequential cell model file under $(GLS_PLATFORM)"; exit 1; }
 GLS_WRAPPER_CHECK = test -n "$(GLS_ENCODER_WRAPPER)" \
   || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
   test -n "$(GLS_FRONT_INSTANCE)" -a -n "$(GLS_BACK_INSTANCE)" \
@@ -174,11 +201,12 @@ gls-encoder-build: flow-home
 	esac; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) --netlist $$netlists \
 	  -o $(GLS_ENCODER_DIR)/physical_cells.v || exit 1; \
+	$(call GLS_FLOP_MODELS,$(GLS_ENCODER_DIR)); \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $$netlists --scope $$scopes \
 	  -o $(GLS_ENCODER_DIR)/reset_flops.svh || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_ENCODER_DIR) -s tb_gls_encoder -o $(GLS_ENCODER_DIR)/tb.vvp \
-	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) \
-	  $(GLS_ENCODER_DIR)/physical_cells.v $$rtl $$netlists > $(GLS_ENCODER_DIR)/build.log 2>&1 \
+	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_COMB_MODELS) $(GLS_ENCODER_DIR)/seq_cells.v \
+	  $(GLS_MACRO_MODELS) $(GLS_ENCODER_DIR)/physical_cells.v $$rtl $$netlists > $(GLS_ENCODER_DIR)/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GLS_ENCODER_DIR)/build.log | tail -20; echo "FAIL: gls-encoder build"; exit 1; }; \
 	echo "gls-encoder: build $$(( $$(date +%s) - start )) s"
 
@@ -227,9 +255,7 @@ gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 # joins it to the two encoders, each the RTL wrapper sbt_encoder around the
 # unit netlists that the units mode takes, and the bench builds sbt_top at
 # two harts. The reset check covers the fabric and all four unit instances.
-# The cells have no delay, so a path from a unit with fewer clock tree
-# levels into one with more can take no cycle. The build prints the levels
-# of each unit so that such a race can be told from a design fault.
+# The build prints the clock tree levels of each unit.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
 GLS_FABRIC_UNITS = enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
@@ -265,13 +291,15 @@ gls-fabric-build: flow-home
 	  || { echo "FAIL: the unknown check of $(GLS_AXI_SLAVE) was not found to rewrite"; exit 1; }; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) \
 	  --netlist $(GLS_FABRIC_NETLISTS) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
+	$(call GLS_FLOP_MODELS,$(GLS_FABRIC_DIR)); \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) \
 	  --netlist $(GLS_FABRIC_DIR)/fabric.v $(foreach hart,0 1,$(wordlist 2,3,$(GLS_FABRIC_NETLISTS))) \
 	  --scope $(GLS_FABRIC_SCOPES) -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
 	  dv/gls/sbt_gls_tb_pkg.sv $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv $(GLS_FABRIC_TB) \
 	  dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
-	  $(GLS_CELL_MODELS) $(GLS_FABRIC_DIR)/physical_cells.v $(GLS_FABRIC_NETLISTS) \
+	  $(GLS_COMB_MODELS) $(GLS_FABRIC_DIR)/seq_cells.v $(GLS_FABRIC_DIR)/physical_cells.v \
+	  $(GLS_FABRIC_NETLISTS) \
 	  > $(GLS_FABRIC_DIR)/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GLS_FABRIC_DIR)/build.log | tail -20; echo "FAIL: gls-fabric build"; exit 1; }; \
 	echo "gls-fabric: build $$(( $$(date +%s) - start )) s"

@@ -67,9 +67,8 @@ def main():
             spread.setdefault(clock, set()).update(counts)
     uneven = sorted(clock for clock, depths in spread.items() if len(depths) > 1)
     if uneven:
-        print("clock levels differ on " + ", ".join(uneven) + ". The cells have no delay, so a "
-              "flop on fewer levels can change before one on more levels samples it, and a "
-              "path between them then takes no cycle.")
+        print("clock levels differ on " + ", ".join(uneven) + ". The buffers have no delay, "
+              "so each edge reaches every level before the first flop output changes.")
 
 
 if __name__ == "__main__":
