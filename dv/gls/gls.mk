@@ -7,12 +7,12 @@ VVP ?= vvp
 # NETLISTS AND CELLS
 # The netlists default to those of make synth-encoder_flat, make
 # synth-enc_front, make synth-enc_back and make synth-fabric. The
-# platform's cell models run in Icarus as they are, since Icarus drives the
-# delayed nets of their timing checks as copies of the pins. dff.v and
-# empty.v of the same folder are stand-ins for other tools and are left
-# out, so the physical-only cells of a routed netlist get empty modules
-# written at build time, and any other cell without a model fails the
-# build.
+# platform's cell models run in Icarus with only the flop delay below
+# added, since Icarus drives the delayed nets of their timing checks as
+# copies of the pins. dff.v and empty.v of the same folder are stand-ins
+# for other tools and are left out, so the physical-only cells of a routed
+# netlist get empty modules written at build time, and any other cell
+# without a model fails the build.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_SYN_RESULTS := $(BUILD_DIR)/syn/results/asap7/sbt
 GLS_ENCODER_NETLIST ?= $(GLS_SYN_RESULTS)/encoder_flat/1_2_yosys.v
