@@ -125,7 +125,7 @@ axi_wrap_error_SET := $(wrap_decode_SET) max_records=1000000
 axi_wrap_reset_core_PROGS := $(wrap_decode_PROGS)
 axi_wrap_reset_core_SET := $(wrap_decode_SET) max_records=1000000
 bandwidth_axi_SET := bmap=1 jtc=0 ras=0
-# The requirements' debugger bring-up: every hart at VA 48, BMAP 32, JTC 16
+# Debugger bring-up: every hart at VA 48, BMAP 32, JTC 16
 # and RAS 32, SYNC_PER 4096, whole programs into a 16 MB window
 debugger_bringup_PROGS := $(MEASURED)
 debugger_bringup_SET := va=48 bmap=32 jtc=16 ras=32 sync_per=4096 max_records=1000000

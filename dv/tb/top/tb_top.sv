@@ -2032,7 +2032,7 @@ module tb_top;
   endtask
 
   // DEBUGGER BRING-UP
-  // The requirements' sequence as typed. Nothing else is written, so
+  // The bring-up sequence as a debugger writes it. Nothing else is written, so
   // HART_EN, STALL_LIMIT, OVF_SPACE and FUNNEL_WEIGHT keep their reset
   // values, and every hart must be traced from HART_EN's reset value.
   localparam logic [31:0] BRINGUP_HART_CFG = 32'h0f82_1030;  // VA 48, BMAP 32, JTC 16, RAS 32
