@@ -435,11 +435,11 @@ fifo_free               registered, then compared with OVF_SPACE into a second
 evq_take, bq_take       select between two precomputed credit sums, which reach
                         only the credit flops
 cfg_*                   quasi-static, sampled when the enable rises
-me_push, me_entry,      stage 8 flops
-bp_push, bp_data
-stall, trigger,         flops
-fe_idle,
-ovf_count_gray
+me_push, me_entry       stage 8 flops
+bp_push, bp_data        stage 8 flops
+stall, trigger          flops
+fe_idle                 flop
+ovf_count_gray          flops
 ======================  ========================================================
 
 Because the front end clears a cycle after the queues, a fabric reset
@@ -682,12 +682,12 @@ stretch 6 um clear of them. No input pin faces a macro.
 ==========================================  ====================================
 pins                                        edge
 ==========================================  ====================================
-``me_*``, ``bp_push``, low half of          left
-``bp_data``
+``me_*``, ``bp_push``                       left
+low half of ``bp_data``                     left
 high half of ``bp_data``                    bottom, left of the macro row
-``cfg_*``, ``hart_enable``,                 top, left of the macro row
-``fabric_reset``, ``fifo_free``, clock
-and reset
+``cfg_*``, ``hart_enable``                  top, left of the macro row
+``fabric_reset``, ``fifo_free``             top, left of the macro row
+clock and reset                             top, left of the macro row
 every output                                right, between the macro rows
 ==========================================  ====================================
 

@@ -93,8 +93,8 @@ ports                     maximum delay      minimum delay
 inputs                    30% of the period  5% of the period
 outputs                   30% of the period  0
 ``time_gray``             asynchronous       not checked
-``rst_core_n``,           asynchronous       not checked
-``rst_fabric_n``
+``rst_core_n``            asynchronous       not checked
+``rst_fabric_n``          asynchronous       not checked
 ========================  =================  =================
 
 Inside the block each bit of ``time_gray`` reaches its first synchronizer
@@ -769,11 +769,11 @@ Requests that meet
 ======================================  =======================================
 requests                                outcome
 ======================================  =======================================
-APB read of the window and a funnel     the read takes the port within 4
-write to the same word                  cycles, and returns the old or the new
+window read and funnel write, one word  the read takes the port within 4
+                                        cycles, and returns the old or the new
                                         word (order free)
-two targets of one group on one cache   handled exactly as if one after the
-entry                                   other, so the second can hit the entry
+two targets of a group on one entry     handled exactly as if one after the
+                                        other, so the second can hit the entry
                                         the first inserted or miss on the entry
                                         it evicted
 flush during a drop                     the overflow marker and OVF come first,
@@ -792,8 +792,7 @@ stop and start on consecutive blocks    trace goes on, with no STOP or SYNC
 stop in a dropped group                 the OVF is followed by a STOP, and the
                                         next SYNC has reason start
 start in a dropped group                taken by the SYNC of reason overflow
-trigger pulse and a TRIG_STATUS write   the bit stays set
-of 1 in one cycle
+pulse and TRIG_STATUS clear, one cycle  the bit stays set
 ======================================  =======================================
 
 Ingress decision signals
