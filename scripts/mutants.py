@@ -17,7 +17,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 BUILD = os.path.normpath(os.path.join(ROOT, os.environ.get("BUILD_DIR") or "build"))
 WORK = os.path.join(BUILD, "mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status", "note"]
-TABLE_COMMENT = "# Deliberate test bugs. Each row is applied only to a copy of rtl/ in the build folder."
+TABLE_COMMENT = ("# Deliberate test bugs, drawn by scripts/mutants.py draw, with the status and note of each row"
+                 " set from its runs. Each row is applied only to a copy of rtl/ in the build folder.")
 ACCEPTED = ("equivalent", "waived")
 TIMEOUT_FACTOR, TIMEOUT_MIN, BASELINE_TIMEOUT = 4.0, 600.0, 1800.0  # seconds
 
