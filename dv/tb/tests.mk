@@ -249,9 +249,10 @@ TB_COVERAGE_ARG = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERA
 .PHONY: tb-run tb-ci tb-ci-build tb-check-args
 
 tb-check-args:
-	@test -n "$(TEST)" -a -n "$(SEED)" || { echo "FAIL: tb-run needs TEST=name SEED=n"; exit 1; }
+	@test -n "$(TEST)" || { echo "FAIL: tb-run needs TEST=name SEED=n"; exit 1; }
 	@grep -q -E "^$(TEST) " $(TB_CI_LIST) || [ -n "$($(TEST)_SET)$($(TEST)_PROGS)" ] \
 	  || { echo "FAIL: $(TEST) is not a known test ($(TB_CI_LIST) lists them)"; exit 1; }
+	@test -n "$(SEED)" || { echo "FAIL: tb-run needs TEST=name SEED=n"; exit 1; }
 
 tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 	@rm -rf $(TB_RUN) $(if $(TB_COVERAGE_ARG),$(COVERAGE_DATA)/$(TEST)_$(SEED).dat)
