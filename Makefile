@@ -423,9 +423,9 @@ enc_back_BLOCK := sbt_enc_back
 synth-units: synth-enc_front synth-enc_back
 
 # TWO-HART BUILD
-# make pnr lays out sbt_top at two harts with each hart's front end and
-# back end as hardened blocks. The parent's config sits beside the block
-# configs because that is where the flow's block rule looks for them.
+# make pnr-top2 lays out sbt_top at two harts with each hart's front end
+# and back end as hardened blocks. The parent's config sits beside the
+# block configs because that is where the flow's block rule looks for them.
 TOP2_CONFIG := syn/blocks/config.mk
 TOP2_BLOCKS := sbt_frontend sbt_enc_back
 TOP2_BLOCK_UNITS := enc_front enc_back
@@ -471,14 +471,11 @@ pnr-check: flow-home
 	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
 	@$(call FLOW_CHECK,$(UNIT),$(or $(STAGE),final),$(call UNIT_CHECK_MAKE,$(UNIT)))
 
-# A block is reused from this build folder only while its stamp names the
-# tree's hash and a finished run, and is laid out again otherwise. Every
-# block is checked again, and a failed sign-off does not stop the parent
-# but fails the target.
 # make pnr lays the two-hart build out unit by unit, one unit after the
-# other, because it is past the size that one layout takes. Each unit is
-# laid out again only when its stamp does not name the tree's hash and a
-# finished run, and a unit that fails its sign-off does not stop the next.
+# other, because it is past the size that one layout takes. The layout
+# rule compares only the stamp's hash. A unit whose stamp names the tree's
+# hash keeps its folder, finished or only started, and the flow's own rules
+# resume it. A unit that fails its sign-off does not stop the next.
 pnr: flow-home
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
@@ -486,7 +483,10 @@ pnr: flow-home
 	done; \
 	exit $$status
 
-
+# A block is reused from this build folder as it is while its stamp names
+# the tree's hash and a finished run. Otherwise its layout rule runs.
+# Every block is checked again, and a failed sign-off does not stop the
+# parent but fails the target.
 pnr-top2: flow-home
 	@status=0; \
 	for unit in $(TOP2_BLOCK_UNITS); do \
