@@ -26,9 +26,9 @@ leaves is carried to stage 4 and handed back to stage 3 only when stage 4
 admits or drops the group, so groups of a disabled hart change nothing.
 The overflow marker reads the state as the groups before it left it, and
 ``trigger`` is the stage 4 match of a group that is admitted or dropped,
-which puts it 4 cycles after the retire port. The front end
-writes one main entry for each group or marker that sends anything, and
-one barrier payload for each SYNC, TRAP, STOP and OVF packet.
+which puts it 4 cycles after the retire port. The front end writes one
+main entry for each group or marker that sends anything, and one barrier
+payload for each SYNC, TRAP, STOP and OVF packet.
 
 =====  ==========================  =========================================
 stage  unit                        work
@@ -40,18 +40,26 @@ stage  unit                        work
 2      ``sbt_ingress``,            high half of the fall-through add, high
        ``sbt_filter``              half of the comparator compares
 3      ``sbt_filter``,             matches, range filter, start/stop walk,
-       ``sbt_sync``                traced lanes, lane 0 context compares
-4      ``sbt_ingress``             lane walk, demand, admission, markers,
-                                   credits and stall
-5      ``sbt_sync``                periodic placement, barriers, return-stack
-                                   operations, sync points
+       ``sbt_sync``                traced lanes, context compares
+4      ``sbt_ingress``,            lane walk, demand, admission, markers,
+       ``sbt_sync``                credits and stall, context change per
+                                   lane, call and return decode
+5      ``sbt_sync``,               periodic placement, barriers, sync
+       ``sbt_ras``                 points, return-stack operations, pointer
+                                   walk and pop read
 6      ``sbt_sync_count``,         jump counter, map fill, payload packing,
-       ``sbt_bmap``                target slots
-7      ``sbt_sync_count``          packet counter, main entry and payloads
-                                   formed, unused main credit returned
+       ``sbt_bmap``, ``sbt_ras``   target slots, return-stack full flag and
+                                   hit compare against the target
+7      ``sbt_sync_count``,         packet counter, main entry and payloads
+       ``sbt_ras``                 formed, unused main credit returned,
+                                   return-stack hit and full flags out
 8      ``sbt_frontend``            main entry and payloads registered and
                                    written to the queues
 =====  ==========================  =========================================
+
+The table counts front-end stages. ``sbt_ras`` and ``sbt_bmap`` count
+their own stages, so their port suffixes are two lower than the front
+end's (``sbt_syn_push_s3`` of ``sbt_ras`` is front-end stage 5).
 
 The back end (``sbt_backend``) can stall. It holds the jump-target cache,
 the address compressor, the packet former and the byte packer, and it
@@ -165,8 +173,9 @@ four macros. The barrier queue (``sbt_bq``) holds 64 payloads in four
 banks of three macros. Payload number n of the stream goes to bank
 n mod 4, so the up to four payloads of one group go to four banks and each
 macro takes at most one write a cycle. Both queues present their head
-registered from the macros (show-ahead), so an entry can be read two
-cycles after it was written, and a pop takes effect at the clock edge.
+registered from the macros (show-ahead). A main entry can be read two
+cycles after its push, and a barrier payload three (table below), and a
+pop takes effect at the clock edge.
 
 A pop never reaches a macro pin, because the read address and read enable
 come from registered state only. While the head is valid, the macros read
@@ -289,7 +298,7 @@ jump-target cache in that cycle.
   packet is left, whether the next beat ends the pass, the bytes not yet
   sent, and whether an aligned barrier waits behind the head. They are
   set from the pass as it loads and updated with every beat, so
-  ``former_ready`` no longer passes through the packet window. The
+  ``former_ready`` does not pass through the packet window. The
   checker holds each flag against the window's own result in every cycle
   in which a pass is held. Without a pass to load they clear, for the
   same reason as the back end's flags. The bytes of a new pass load
@@ -310,13 +319,14 @@ jump-target cache in that cycle.
   to every stage. The queues take ``fabric_reset`` directly, so they never
   accept a push after the front end has refilled its credits.
 
-Each queue returns its takes through a flop, so a credit reaches the front
-end one cycle after the back end took the head. A clear drops a credit in flight, because the front end
-refills its credits in the same cycle. The barrier queue registers each
-push before it writes the banks, so the bank enables and the write gating
-are driven from flops. A payload is readable one cycle later than a main
-entry, but the back end reads it only when a pass reaches the barrier
-lane, one cycle after it took the entry, so no pass waits for it.
+Each queue returns its takes through a flop, so a credit reaches the
+front end one cycle after the back end took the head. A clear drops a
+credit in flight, because the front end refills its credits in the same
+cycle. The barrier queue registers each push before it writes the banks,
+so the bank enables and the write gating are driven from flops. A
+payload is readable one cycle later than a main entry, but the back end
+reads it only when a pass reaches the barrier lane, one cycle after it
+took the entry, so no pass waits for it.
 
 ==================================  ==========  =============
 cycle, from the push at cycle 0     main queue  barrier queue
@@ -330,13 +340,13 @@ The FIFO write (``fifo_wr_valid``, ``fifo_wr_data``, ``fifo_wr_entry``)
 leaves flops, and the packer decides each word a cycle ahead. It registers
 ``fifo_free`` on entry, so the count it reads is a cycle old and has not
 seen the word being written now or the one written in the cycle before.
-The packer releases a word only when that count covers those words and
-the new one, which leaves no path from ``fifo_free`` through the encoder
-back to the FIFO. The FIFO still fills to its last word, but near full the
-packer sees a word freed by the reader a cycle later than it used to. A
-word released in the cycle before a fabric reset meets the FIFO already
-closed (``fifo_free`` reads 0) and is refused, which loses nothing because
-the reset discards the hart's stream anyway.
+The packer releases a word only when that count covers those words and the
+new one, which leaves no path from ``fifo_free`` through the encoder back
+to the FIFO. The FIFO still fills to its last word, but near full a word
+freed by the reader reaches the packer a cycle later. A word released in
+the cycle before a fabric reset meets the FIFO already closed
+(``fifo_free`` reads 0) and is refused, which loses nothing because the
+reset discards the hart's stream anyway.
 
 On the FIFO side the write valid arrives late, after the boundary input
 delay of the SDC, so we keep it off every adder. The write pointer, its
@@ -355,16 +365,6 @@ reach the macro's write gating. A word stored without the valid lies
 beyond the write pointer, where the read side never looks, and the next
 store replaces it.
 
-The back end counts as busy while the FIFO's registered copy of
-``back_idle`` is low. ``back_idle`` is the registered idle of the back-end
-unit, brought out of the encoder as a boundary port. It falls in the
-second cycle after the first push into the main queue, while the packer's
-first word of that entry leaves no earlier than the tenth, and it rises in
-the second cycle after the last word, because the packer counts as busy
-while it holds a byte, owes a pad or has a word in its output flop. The
-margins that the FIFO relies on are stated in the interface specification
-(Encoder FIFO writes).
-
 ==============================================  ========  ===========
 result (``make synth-fabric``, slow corner)     measured  design rule
 ==============================================  ========  ===========
@@ -372,11 +372,22 @@ worst setup slack of a path from the valid      337.7 ps  250 ps
 worst ``clk_core`` setup slack                  274.6 ps  250 ps
 ==============================================  ========  ===========
 
-``back_idle`` is registered too, so it rises a cycle after the last word
-is written. It also falls a cycle late, and that is safe because the front
-end holds ``fe_idle`` low from the admission of a group until the credit
-of its last entry has returned, so ``enc_idle`` never reads idle with data
-in flight.
+The back end counts as busy while the FIFO's registered copy of
+``back_idle`` is low. ``back_idle`` is the registered idle of the back-end
+unit, brought out of the encoder as a boundary port. It falls in the
+second cycle after the first push into the main queue, while the packer's
+first word of that entry leaves no earlier than the tenth. It rises in the
+second cycle after the one in which the last word, pad words included, is
+presented with ``fifo_wr_valid``, because the packer counts as busy while
+it has a word in its output flop and the idle is registered once more. The
+packer also counts as busy while it holds a byte or owes a pad. The
+margins that the FIFO relies on are stated in Interface specification,
+section Encoder FIFO writes.
+
+The registered idle also falls a cycle late. That is safe because the
+front end holds ``fe_idle`` low from the admission of a group until the
+credit of its last entry has returned, so ``enc_idle`` never reads idle
+with data in flight.
 
 ``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
 with 65% of the core period outside the unit on every boundary port.
@@ -393,11 +404,13 @@ cells, macros not counted                   40,064
 The worst setup path runs from ``me_push`` into the main queue's write
 pointer.
 
-We timed the two wide enables in the same netlist, before and after they
-were moved onto flops. Each is the net that selects the hold path of the
-load muxes in front of its register, and its slack is that of the worst
-path through the net to those flops at the slow corner. Levels count the
-gates from the launching flop to the net, not counting buffers.
+The table gives the two wide enables as built, driven from flops
+(after), and decoded from the pass selection and the packet window
+(before), both timed in the same netlist. Each is the net that selects
+the hold path of the load muxes in front of its register, and its slack
+is that of the worst path through the net to those flops at the slow
+corner. Levels count the gates from the launching flop to the net, not
+counting buffers.
 
 ================  =====  ==============  =============  ============  ===========
 enable            flops  levels before   levels after   slack before  slack after
@@ -414,11 +427,11 @@ are laid out as separate blocks, so every port between them, and every
 port that leaves the encoder, starts or ends at a flop. We add one stage
 for this. Stage 8 registers the main entry, the payloads and their push
 strobes, and the queues are written one cycle after stage 7. The
-``trigger`` pulse is registered from the stage 3 match and its judge
-flag, so it leaves a flop and still pulses 4 cycles after the retire
-port, with the stage 4 decision of its group. The stream is unchanged,
-because credits are charged in stage 4 and the extra stage only delays
-the writes.
+``trigger`` pulse is registered from the stage 3 match and its judge flag,
+so it leaves a flop and still pulses 4 cycles after the retire port, with
+the stage 4 decision of its group. The extra stage does not change the
+stream, because credits are charged in stage 4 and it only delays the
+writes.
 
 ======================  ========================================================
 port                    path inside the front end
@@ -450,19 +463,17 @@ cycle.
 The back-end unit returns each queue's take through a register. A pop
 therefore reaches the credit counts two cycles after it happens, and the
 credits are one cycle conservative. A late take can only make the counts
-low, never high, so admission stays safe and the credit checkers hold
-without change. We keep the stall thresholds of the interface
-specification (4 main entries plus one for each group in stages 1 to 3,
-18 payloads plus one for each record in stages 1 to 3). The threshold
-bounds what the groups after a stall decision can still charge, and
-those charges are already counted in stage 4 whatever the takes do. The
-stall decision also leaves out the takes of its own cycle and counts them
-a cycle later, so no take reaches the stall flops. Each of the two cycles
-can leave a count one entry low, so stall can rise up to two cycles
-earlier than with an immediate take. That costs effective queue depth but
-never drops a group. The stall run is counted from the registered
-``stall`` and compared with STALL_LIMIT minus one, which keeps the same
-limit.
+low, never high, so admission stays safe and the credit checkers hold. We
+keep the stall thresholds of Interface specification, section Overflow and
+stall. The threshold bounds what the groups after a stall decision can
+still charge, and those charges are already counted in stage 4 whatever
+the takes do. The stall decision also leaves out the takes of its own
+cycle and counts them a cycle later, so no take reaches the stall flops.
+Each of the two cycles can leave a count one entry low, so stall can rise
+up to two cycles earlier than with an immediate take. That costs effective
+queue depth but never drops a group. The stall run is counted from the
+registered ``stall`` and compared with STALL_LIMIT minus one, which keeps
+the same limit.
 
 The unit test (``make unit-frontend``) presents the takes a cycle after
 the pops in four cases: the full end of the main queue (32 entries, then
@@ -472,7 +483,8 @@ sixth payload credit), the empty end (no idle while an entry or a take is
 outstanding) and stall mode with two trap records in every group and
 slow draining (no group dropped).
 
-Single-cycle loops stay in one cycle. Two were shortened:
+Every single-cycle loop closes in one cycle. Two of them are built as
+follows:
 
 * The return-stack walk tracks the entries below the pointer and the room
   up to the depth, each capped at four, and the signed change of the
@@ -483,13 +495,14 @@ Single-cycle loops stay in one cycle. Two were shortened:
   one, held in a flop, instead of comparing the incremented count with
   BMAP.
 
-Sync control also decodes call and return classes in stage 4, so stage 5
-no longer decodes the record kind on its way into the return stack.
+Sync control decodes the call and return classes in stage 4, so stage 5
+passes decoded classes, not record kinds, into the return stack.
 
 ``make synth-enc_front`` times the front end alone, flattened, with the
-SDC's boundary delays. The table gives its figures before and after these
-changes. Our rule before placement is that every path keeps 15% of its
-period, so that layout has room for wire and clock skew.
+SDC's boundary delays. The table gives its figures with the measures of
+this section (after) and without them (before). Our rule before placement
+is that every path keeps 15% of its period, so that layout has room for
+wire and clock skew.
 
 ==========================  ===========  ===========  ===========
 measurement                 before       after        target
@@ -516,16 +529,17 @@ We keep the boundaries with ``SYNTH_KEEP_MODULES`` and leave
 ``SYNTH_HIERARCHICAL`` off, because the hierarchical script would also
 keep every other module above the platform's minimum size. ABC cannot
 optimize across a kept boundary, so the kept netlist is larger and has
-paths that the flattened one does not (sync control into the return
-stack, for example). Its slacks are printed for reference only.
+paths that the flattened one does not (sync control into the return stack,
+for example). Its slacks are printed for reference only.
 ``make synth-encoder`` therefore also maps the same encoder flattened (the
 ``encoder_flat`` variant) and judges the timing there. That netlist is the
 one that ``make synth`` uses and the one that ``make gls`` simulates
-unless the build folder holds both encoder units' routed netlists. ``make pnr``
-does not use it. Each encoder unit is synthesized from the RTL in its own
-block run (``sbt_frontend`` and ``sbt_enc_back``, flattened, with the
-boundary delays of the SDC), and the two-hart parent is synthesized from
-the RTL with those two modules as blackboxes (Layout below).
+unless the build folder holds both encoder units' routed netlists.
+``make pnr`` does not use it. Each encoder unit is synthesized from the
+RTL in its own block run (``sbt_frontend`` and ``sbt_enc_back``,
+flattened, with the boundary delays of the SDC), and the two-hart parent
+is synthesized from the RTL with those two modules as blackboxes (Layout
+below).
 
 ``make synth`` builds the full-size block from three flow variants:
 
@@ -564,8 +578,9 @@ The two-hart build is laid out unit by unit from one config and one SDC.
 * ``make pnr-enc_front`` and ``make pnr-enc_back`` lay out one encoder unit
   from the block config that the parent's block rule reads, with the rule's
   own goal (``generate_abstract``). That single run is the unit's sign-off
-  and also the block that the parent uses. A block config only overrides
-  the unit name and includes the shared block settings below.
+  and also the block that the parent uses. The front end's block config
+  only overrides the unit name and includes the shared block settings
+  below. The back end's also sets its own floorplan (Floorplan below).
 * ``make pnr-fabric`` lays out the fabric side at two harts and 16 KB from
   the main config.
 
@@ -643,7 +658,7 @@ tree each path keeps its 583.4 ps less the difference between its own
 leaf and the reference leaf. An input's hold margin likewise stays near
 the 83.4 ps it had before the tree, so no input needs a chain of hold
 buffers. Neither routed encoder unit has a hold buffer. Timed from the
-ideal edge instead, every boundary input needed about 300 ps of hold
+ideal edge instead, every boundary input would need about 300 ps of hold
 buffers (Design review, R23 to R25).
 
 Floorplan
@@ -651,12 +666,12 @@ Floorplan
 
 The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
 
-* 35% utilization and a placement density of 0.55, because about a
-  thousand boundary pins meet their first flops along the block edges;
-* routing up to M5, with M6 and M7 left to the parent's power stripes and
-  wires over the block;
-* the flow's own hold repair with its default buffer limit;
-* pin regions (``syn/blocks/pin_regions.tcl``), with the retire inputs on
+* The utilization is 35% and the placement density 0.55, because about a
+  thousand boundary pins meet their first flops along the block edges.
+* Routing goes up to M5. M6 and M7 are left to the parent's power stripes
+  and wires over the block.
+* Hold is repaired by the flow's own step with its default buffer limit.
+* Pin regions (``syn/blocks/pin_regions.tcl``) put the retire inputs on
   the left and bottom edges, the configuration and controls on the top
   edge and the outputs on the right edge, so that the front end's outputs
   face the back end's inputs.
@@ -691,9 +706,10 @@ clock and reset                             top, left of the macro row
 every output                                right, between the macro rows
 ==========================================  ====================================
 
-Four macro columns with routing up to M6 also signed off, but that
-floorplan needed 865 hold buffers and would leave the parent only M7 over
-the block, so it is not kept (Sign-off, section Layout).
+We keep the rows because they let the block stop at M5. A floorplan of
+four macro columns routed up to M6 also meets timing, but it needs 865
+hold buffers and leaves the parent only M7 over the block (Sign-off,
+section Layout).
 
 Block reuse
 ~~~~~~~~~~~
@@ -707,13 +723,13 @@ pnr-top2`` reuses a block's abstract only from the same build folder and
 only while that stamp matches the tree. Otherwise it lays the block out
 again. The hash covers exactly what a unit's layout reads:
 
-* the RTL file of every module in the unit's hierarchy, which slang
+* The RTL file of every module in the unit's hierarchy, which slang
   elaborates as the flow's synthesis does, with the blocks and RAM macros
-  as blackboxes (each module is in a file named after it);
-* every include file;
-* the SDC, and every makefile, script and file list that the unit's config
-  reads;
-* for the parent, the hash of each of its blocks.
+  as blackboxes. Each module is in a file named after it.
+* Every include file.
+* The SDC, and every makefile, script and file list that the unit's
+  config reads.
+* For the parent, the hash of each of its blocks.
 
 Note that the hash does not cover the flow, the tools or the platform
 files.

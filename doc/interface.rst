@@ -75,10 +75,11 @@ bresp         in     2               write response
 bid           in     4               response ID, ignored
 ============  =====  ==============  =========================================
 
-H is NUM_HARTS. The retire ports, ``stall``, ``trigger`` and
-``time_gray`` belong to ``clk_core``. Everything else belongs to
-``clk_fabric``. There is no read address or read data channel, because
-the writer never reads system memory.
+H is NUM_HARTS. The retire ports, ``stall`` and ``trigger`` belong to
+``clk_core``. ``time_gray`` and both resets are asynchronous to both
+clocks. Everything else belongs to ``clk_fabric``. There is no read
+address or read data channel, because the writer never reads system
+memory.
 
 Port timing
 ~~~~~~~~~~~
@@ -181,15 +182,17 @@ Registers
 
 APB addresses 0x00000 to 0x00FFF hold the registers and 0x10000 to
 0x1FFFF hold the buffer window. The C header ``include/sbt_regs.h`` and
-the Verilog include ``sbt_regs.vh`` are generated from the register table
-``include/sbt_regs.csv``.
+the Verilog include ``rtl/include/sbt_regs.vh`` are generated from the
+register table ``include/sbt_regs.csv``.
 
 ================  ======  ======  =========================================
 register          offset  access  fields (bits) and reset value
 ================  ======  ======  =========================================
 ID                0x000   RO      0x5B7E0100
-CTRL              0x004   RW      EN (0), SINK_AXI (1), WRAP (2), FLUSH (3)
-STATUS            0x008   RO      IDLE (0), FULL (1), WRAPPED (2), ERR (3)
+CTRL              0x004   RW, W1  EN (0), SINK_AXI (1), WRAP (2),
+                                  FLUSH (3, W1), reset 0
+STATUS            0x008   RO      IDLE (0), FULL (1), WRAPPED (2), ERR (3),
+                                  reset 0x1
 HART_EN           0x00C   RW      MASK (7:0), reset with one bit set for
                                   each present hart
 SYNC_PER          0x010   RW      PACKETS (16:0), reset 4096
@@ -198,14 +201,17 @@ OVF_SPACE         0x018   RW      WORDS (7:0), reset 32
 FUNNEL_WEIGHT     0x01C   RW      4 bits per hart, reset 0
 SINK_BASE_LO/HI   0x020   RW      sink base address, reset 0
 SINK_SIZE_LO/HI   0x028   RW      sink size in bytes, reset 0x1000
-SINK_WPTR_LO/HI   0x030   RO      write offset, as each sink defines it
-SINK_IPTR_LO/HI   0x038   RO      offset after the last issued burst
-ERR_ADDR_LO/HI    0x040   RO      address of the first failing burst
+SINK_WPTR_LO/HI   0x030   RO      write offset, as each sink defines it,
+                                  reset 0
+SINK_IPTR_LO/HI   0x038   RO      offset after the last issued burst,
+                                  reset 0
+ERR_ADDR_LO/HI    0x040   RO      address of the first failing burst,
+                                  reset 0
 TRIG_STATUS       0x048   W1C     HART (7:0), reset 0
 HART_CFG[h]       0x100   RW      VA (6:0), BMAP (12:7), JTC (17:13),
                   + 4h            RAS (23:18), PRIV (27:24), STALL_EN (28)
-OVF_COUNT[h]      0x140   RO      overflow gaps of hart h
-                  + 4h
+OVF_COUNT[h]      0x140   RO      GAPS (31:0), OVF packets of hart h,
+                  + 4h            reset 0
 CMP_ADDR0_LO/HI   0x200   RW      address comparator 0, reset 0
                   + 64h
 CMP_ADDR1_LO/HI   0x208   RW      address comparator 1, reset 0
@@ -226,6 +232,12 @@ CMP_CTRL          0x230   RW      ADDR0 (1:0), ADDR1 (3:2), ADDR2 (5:4),
                   + 64h           ADDR3 (7:6), CTX0 (9:8), CTX1 (11:10),
                                   RANGE01 (13:12), RANGE23 (15:14), reset 0
 ================  ======  ======  =========================================
+
+Write-data bits above a register's fields are ignored and read 0, and
+the range checks below apply to the field value (a SYNC_PER write of
+0x20010 sets 16). CTRL.FLUSH is W1, written with 1 only. A write of 0
+leaves it unchanged, and it reads 1 from a FLUSH write, or a write that
+clears EN, until the block has drained (see Control).
 
 The reset value of HART_CFG is VA 64, BMAP 32, JTC 0, RAS 0, PRIV 0xF and
 STALL_EN 0. PRIV bit p traces blocks of privilege p. FUNNEL_WEIGHT bits
@@ -389,10 +401,9 @@ lane 0 first.
   it passes the filters. The next record then carries the STOP, unless a
   start matches it, and the STOP's address is the next address of the stop
   block.
-* A start and a stop on one block trace the block and leave the state off.
-  Someone who brackets code with a start address and a stop address wants
-  that code in the trace, and when both fall in one block, the block is
-  that code.
+* A start and a stop on one block trace the block and leave the state off,
+  because code bracketed by a start and a stop address in one block is
+  that block.
 * Matches on several blocks of one group take effect in lane order, exactly
   as if each block came in a group of its own. A stop on one block and a
   start on the next block leave no record untraced, so trace goes on
@@ -473,15 +484,18 @@ while the trace is off. Any other group that is not admitted is dropped
 whole, and every later group with a demand is dropped too, until a cycle
 in which the main queue has at least 2 free credits, the barrier queue at
 least 6, the FIFO at least OVF_SPACE free words as ``fifo_free`` read two
-cycles earlier, and no group is admitted. With STALL_EN set, both queues must also be above their stall
-thresholds (below). In that cycle the encoder injects an overflow marker
-and drops the group decided in it. The encoder then sends its partial
-map, its jump count and an OVF, and the next traced record starts with a
-SYNC of reason overflow. Both payloads are charged, the OVF to the marker
-and the SYNC to its group. A drop while the hart has no open trace sends
-no OVF, and the next traced record still starts with a SYNC of reason
-overflow. OVF_COUNT counts the OVF packets. A disable or flush that
-arrives during a drop is taken after the overflow marker.
+cycles earlier, and no group is admitted. With STALL_EN set, both queues
+must also be above their stall thresholds (below). In that cycle the
+encoder injects an overflow marker and drops the group decided in it.
+The encoder then sends its partial map, its jump count and an OVF, and
+the next traced record starts with a SYNC of reason overflow. Both
+payloads are charged, the OVF to the marker and the SYNC to its group. A
+drop while the hart has no open trace sends no OVF, and the next traced
+record still starts with a SYNC of reason overflow. A disable or flush
+that arrives during a drop is taken after the overflow marker.
+
+OVF_COUNT[h] counts the OVF packets of hart h, so a drop that sends no
+OVF is not counted. A reset of either domain clears it (see Resets).
 
 With STALL_EN set, ``stall`` rises when the credits left after a cycle's
 charges fall below a threshold for either queue. The decision counts the
@@ -498,13 +512,13 @@ barrier        18, plus 1 for each record in stages 1 to 3
 
 It falls when both queues are at or above their thresholds, or after
 STALL_LIMIT consecutive cycles high, and after a fall at the limit it
-stays low until both are at or above them. ``stall`` is low during a drop
-and while ``fabric_reset`` is high. As long as the core honours
-``stall``, no group is dropped in stall mode before STALL_LIMIT expires,
-even with the FIFO held full and two trap records in every group. A hart
-enabled again while its queues still hold more than the thresholds allow
-can drop groups in its first cycles. Groups that still find no credit are
-dropped as above.
+stays low until both are at or above them. ``stall`` is low during a
+drop, and from a fabric-domain reset until the hart's crossing has come
+up again (see Resets). As long as the core honours ``stall``, no group is
+dropped in stall mode before STALL_LIMIT expires, even with the FIFO held
+full and two trap records in every group. A hart enabled again while its
+queues still hold more than the thresholds allow can drop groups in its
+first cycles. Groups that still find no credit are dropped as above.
 
 Encoder FIFO writes
 -------------------
@@ -562,7 +576,10 @@ segment whose index frame is written, so it advances in steps of 512.
 With WRAP set the buffer is circular and WRAPPED is set when SINK_WPTR
 returns to 0. With WRAP clear the sink stops when the buffer is full,
 sets FULL, and the funnel then discards every frame, so no hart stalls on
-a full sink. SINK_WPTR then reads BUF_BYTES.
+a full sink. SINK_WPTR then reads BUF_BYTES. SINK_IPTR and ERR_ADDR
+belong to the system memory sink, and every session start clears them,
+so they read 0 from the start of a session with SINK_AXI clear until the
+next session starts.
 
 An APB read of window address 0x10000 + x returns the 32-bit word at byte
 offset x of the buffer, little-endian. The window is read-only. A read
@@ -610,14 +627,13 @@ flight.
 A core-domain reset alone clears every encoder and both halves of every
 FIFO, discarding the data in them. The registers keep their values. While
 it lasts, and until the core domain has left reset, ``stall`` is low, the
-retire ports are ignored, and every hart counts as stopped and drained,
-so FLUSH and IDLE do not wait on it. OVF_COUNT keeps its value while the
-core side of the hart's crossing is down, and then follows the encoder's
-count again, which the reset has cleared. After it, the first SYNC of each hart
-has reason restart and begins an entry-point frame. This includes the
-first session after power-on. A partial packet that
-the reset cut is dropped by the decoder at that entry point, and the gap
-is marked.
+retire ports are ignored, and every hart counts as stopped and drained, so
+FLUSH and IDLE do not wait on it. OVF_COUNT keeps its value while the core
+side of the hart's crossing is down, and then follows the encoder's count
+again, which the reset has cleared. After the reset, the first SYNC of
+each hart has reason restart and begins an entry-point frame. This
+includes the first session after power-on. A partial packet that the reset
+cut is dropped by the decoder at that entry point, and the gap is marked.
 
 A fabric-domain reset alone clears the registers (so every hart is
 disabled), the funnel, the sinks and both halves of every FIFO. The
@@ -634,22 +650,24 @@ domain leaving reset.
 
 Until both sides of a hart's crossing are up, which takes about 20 core
 cycles at the nominal clocks, its FIFO reports no free space and its
-encoder sees its enable low. STATUS.IDLE can read 0 after a fabric reset,
-for at most 32 core cycles and 4 fabric cycles after the fabric domain has
-left reset. The reset handshake of the FIFOs holds for a ``clk_fabric``
-to ``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal
-clocks). That range rests on an argument over the synchronizer and hold
-count delays. The FIFO proof covers any phase, with either reset asserted
-at any time and any synchronizer bit free to take a new value one cycle
-late. It is unbounded for ratios from 0.5 to 2 and bounded at 36 solver
-steps (each an edge of either clock) for the whole range from 0.4 to 2.5.
-The cover of a reset between two deliveries needs 57 steps, so at the
-ends of the range that case is left to the reset tests. These run at
-both ends of the range as well as at the nominal clocks, with ``clk_core``
-at 500 MHz and ``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz
-for 2.5, and each holds the restart to the 32 core cycles above. An APB
-transfer whose setup phase falls while the fabric domain is leaving reset
-waits with PREADY low and then completes normally.
+encoder sees its enable low. STATUS.IDLE leaves a fabric reset at 1, its
+reset value. A hart whose encoder was enabled or still draining when the
+reset came can then bring it back to 0 until that encoder has drained, for
+at most 32 core cycles and 4 fabric cycles after the fabric domain has
+left reset. The reset handshake of the FIFOs holds for a ``clk_fabric`` to
+``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal clocks).
+That range rests on an argument over the synchronizer and hold count
+delays. The FIFO proof covers any phase, with either reset asserted at any
+time and any synchronizer bit free to take a new value one cycle late. It
+is unbounded for ratios from 0.5 to 2 and bounded at 36 solver steps (each
+an edge of either clock) for the whole range from 0.4 to 2.5. The cover of
+a reset between two deliveries needs 57 steps, so at the ends of the range
+that case is left to the reset tests. These run at both ends of the range
+as well as at the nominal clocks, with ``clk_core`` at 500 MHz and
+``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz for 2.5, and
+each holds the restart to the 32 core cycles above. An APB transfer whose
+setup phase falls while the fabric domain is leaving reset waits with
+PREADY low and then completes normally.
 
 Clock crossings
 ---------------
@@ -734,22 +752,27 @@ the lag bound of OVF_COUNT.
   by at most one count a core cycle and is always a value that
   ``time_gray`` held at one of the last 5 ``clk_core`` edges. Across a
   stop of ``clk_core`` the count can jump, which the timestamp rule of the
-  Timebase section allows. The timebase proof runs at a width of 8 bits. Its logic is the
-  same at every width (each bit of the synchronizer is sampled alone, and
-  the conversion is a chain of exclusive ORs split in two halves), and the
-  small width makes the count wrap, across both halves, within the proof.
+  Timebase section allows. The timebase proof runs at a width of 8 bits.
+  Its logic is the same at every width (each bit of the synchronizer is
+  sampled alone, and the conversion is a chain of exclusive ORs split in
+  two halves), and the small width makes the count wrap, across both
+  halves, within the proof.
 * An output pulse of the trigger crossing always has its own earlier
   trigger pulse since the last fabric reset, so neither reset raises one
   and none is repeated. A trigger pulse sampled at core edges 1 to 11
   after the fabric domain leaves reset gives no output pulse, and one
   sampled at edge 19 or later gives an output pulse within 5
   ``clk_fabric`` cycles, across any number of core resets (edges counted
-  as in Trigger). Moving either bound one edge inward is refuted (edge 12
-  can be carried and edge 17 lost). The proof never releases the core
-  side's copy of the fabric reset a cycle late, because its synchronizer
-  samples a constant. Such a release moves every outcome one edge later,
-  so the carry bound is stated at edge 19, although a run by hand at 18
-  also passes. The testbench assertions do not check the loss on edges 1
+  as in Trigger). In the proof's model the loss bound is tight and the
+  carry bound has one edge to spare. A loss bound at edge 12 is refuted
+  (edge 12 can be carried), a proof run of the carry bound at edge 18,
+  outside the make targets, also passes, and one at edge 17 is refuted
+  (edge 17 can be lost). The proof never releases
+  the core side's copy of the fabric reset a cycle late, as silicon can,
+  because that synchronizer samples a constant. Such a release moves
+  every outcome one edge later. It only delays a loss, so the loss bound
+  holds either way, and the carry bound is stated and proved at edge 19
+  to cover it. The testbench assertions do not check the loss on edges 1
   to 11, and the crossing's unit bench tests it at every edge instead.
   Pulses closer than 5 core cycles can share one output pulse, which sets
   the same TRIG_STATUS bit, and pulses at least 5 core cycles apart give

@@ -54,7 +54,8 @@ privilege           2       in bits 1:0 of its byte, bits 7:2 are 0
 full address        8A      the low VA bits, sign-extended to 8A bits
 context             32      context ID of the block
 timestamp           64      binary timebase count
-cause               7       bit 6 is the interrupt flag, bits 5:0 the code
+cause               7       in bits 6:0 of its byte, bit 7 is 0. Bit 6 is
+                            the interrupt flag and bits 5:0 the code
 jump count          4-16    1 to 65535
 ==================  ======  ===============================================
 
@@ -149,11 +150,12 @@ counter that schedules periodic syncs.
 Trap packet
 -----------
 
-A trap record produces one TRAP. Its second byte holds the cause. The
-epc follows, compressed against R as an address with the form and length
-in the header. The sync contents come last, with the handler address, and
-the privilege and context of the handler. The trapping instruction is not
-retired, and the decoder resumes at the handler.
+A trap record produces one TRAP. Its second byte holds the cause in bits
+6:0, and bit 7 is 0. The epc follows, compressed against R as an address
+with the form and length in the header. The sync contents come last, with
+the handler address, and the privilege and context of the handler. The
+trapping instruction is not retired, and the decoder resumes at the
+handler.
 
 Stop and overflow
 -----------------
@@ -161,10 +163,10 @@ Stop and overflow
 STOP is sent when tracing ends. That is at a disable or a flush, and at the
 first record that is not traced because it fails a filter or because a
 stop comparator matched an earlier block. OVF is sent when the hart has
-dropped groups. Both carry the
-address of the next instruction after the last traced block, compressed
-against R: the fall-through address for a block that ended without a
-transfer (or in a branch not taken), and the target otherwise.
+dropped groups. Both carry the address of the next instruction after the
+last traced block, compressed against R: the fall-through address for a
+block that ended without a transfer (or in a branch not taken), and the
+target otherwise.
 
 After a STOP the decoder has no position until the next SYNC. After an OVF
 it marks a gap that ends at the next SYNC, which will have reason overflow
@@ -172,8 +174,8 @@ or a higher one, or at a STOP right behind the OVF. The encoder sends that
 STOP when a stop comparator has turned tracing off and the records that
 would have carried the STOP were dropped. It carries the same address as
 the OVF and clears the pending overflow reason, so the next SYNC has
-reason start. A stop marker also clears a
-pending overflow reason, so the next session starts with reason enable.
+reason start. A stop marker also clears a pending overflow reason, so the
+next session starts with reason enable.
 
 Jump count
 ----------
@@ -261,15 +263,20 @@ Periodic sync
 -------------
 
 The encoder keeps a packet counter C of every packet it sends, of every
-type except PAD. After each admitted group that holds records (the group index g),
-C has grown by the packets that group produced. Marker groups add their
-packets too. An aligned sync sets C to
-the number of packets that follow it in its own group. When C is at or above
-SYNC_PER after group g and no periodic sync is pending, one becomes
-pending. It is sent at the first traced block of group g+3, counting only
-admitted groups that hold records. If group g+3 traces no block, it is
-sent at the first traced block after it. Any aligned sync sent meanwhile
-cancels it.
+type except PAD, marker groups included. An aligned sync sets C to the
+number of packets that follow it in its own group. Groups are numbered
+for this rule only when they are admitted and trace a record or carry a
+barrier. When C is at or above SYNC_PER after such a group g and no
+periodic sync is pending, one becomes pending. It is sent at the first
+traced block of group g+3. If group g+3 traces no block, it is sent at
+the first traced block after it. Any aligned sync sent meanwhile cancels
+it.
+
+An admitted group that traces no record and carries no barrier occurs
+only while the trace is closed. Counting such groups as well gives the
+same stream, because the trace reopens with an aligned SYNC at its first
+traced block, and that SYNC cancels a pending periodic sync whichever
+group it was due at.
 
 The lag of three groups keeps the counter out of the front end's
 single-cycle loops, and it makes the sync points depend on how the core
