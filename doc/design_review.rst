@@ -4,12 +4,14 @@ Design review
 We review the design by working concrete cases through it, such as two
 requests on one state, a full queue, or an error or reset in
 mid-operation, and by recomputing its budgets. Each row is a fault shown
-by a failing case. The design was fixed before the RTL of that part was
-written, except in the closure review, which read the RTL as built. The
-last two columns give the test or run that covers the case and its
-result with the present tree. A run that has not been made says so, and
-the case is then also among the known issues (Sabang-TE, section Known
-issues).
+by a failing case. The first two reviews worked through the plan before
+the RTL of that part was written, and the review of the encoder storage
+revision worked through the revised design before the RTL was changed.
+The later reviews also read the RTL, the flow files and the runs as
+built. The last two columns give the test or run that covers the case
+and its result with the present tree. A run that has not been made says
+so, and the case is then also among the known issues (Sabang-TE, section
+Known issues).
 
 First review
 ------------
@@ -94,8 +96,8 @@ First review
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
-     - make synth-fabric, make synth, make pnr-enc_front, make pnr-enc_back, make pnr-fabric
-     - met. One 128x64 macro per hart, 698,395 instances at full size, and every unit routed and signed off in a run of its own. make pnr has not run as one (known issues)
+     - make synth-fabric, make synth, make pnr
+     - met. One 128x64 macro per hart, 698,395 instances at full size, and make pnr routed and signed off all three units in one build folder
 
 Second review
 -------------
@@ -153,8 +155,8 @@ Review of the encoder storage revision
 The first encoder build mapped to about 307,000 cells, so the event queue
 and the back end were redesigned around a narrow main entry and a barrier
 queue, as Encoder microarchitecture (sections Main entry and Barrier
-payload) describes. The revised design was reviewed in the same way
-before the RTL was changed.
+payload) describes. Cases were worked through the revised design in the
+same way before the RTL was changed.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +202,8 @@ before the RTL was changed.
 Review of timing closure and layout
 -----------------------------------
 
-After the encoder met its cell budgets, the approach to timing closure
-and layout was reviewed in the same way, against the sign-off rules, the
+After the encoder met its cell budgets, cases were worked through the
+approach to timing closure and layout against the sign-off rules, the
 flow files and the stock flow.
 
 .. list-table::
@@ -215,7 +217,7 @@ flow files and the stock flow.
      - covered by
      - status
    * - R18
-     - make pnr passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
+     - The joined two-hart build (now make pnr-top2) passed the unit name on the flow's command line, which the stock flow hands to every block's sub-make, so a block built through BLOCKS would have built the parent. The parent also looked for block results under the wrong nickname, and with two corners it expected a typical block library that the flow never writes, or would have checked fast-corner hold with slow-corner arcs.
      - high
      - Each hardened block has its own small config that sets the unit, the nickname and the variant the parent looks for, and the parent reads each block's slow-corner model at the slow corner and its fast-corner model at the fast corner.
      - make pnr-link, make pnr-top2
@@ -235,9 +237,9 @@ flow files and the stock flow.
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
-     - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
+     - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
      - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
-     - passing on the synthesized netlists. The runs on the three routed netlists not made, and gls-fabric-axi with the routed back end fails (known issues)
+     - met. All four runs pass on the three routed netlists of the make pnr build folder and on the synthesized netlists, every reset flop known and every stream equal to the model
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
@@ -292,7 +294,7 @@ with the change and the run that now covers it.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39, gls-fabric-axi)
-     - passing on the synthesized netlists, streams equal to the model and reset flops known
+     - met on the three routed netlists, streams equal to the model and reset flops known, with SLVERR giving STATUS 0x9 and ERR_ADDR 0x8_0000_0800
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
@@ -304,7 +306,7 @@ with the change and the run that now covers it.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
      - .ci/run from a clean clone with an empty HOME
-     - passing, 12.6 minutes on an idle 8-core machine and 73.4 minutes under taskset -c 0,1 beside layout runs
+     - passing, 17.9 minutes on 8 cores beside two gate-level runs and 49.7 minutes under taskset -c 0,1 beside make pnr
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
@@ -318,9 +320,9 @@ with the change and the run that now covers it.
      - every top-level test of the CI list, reset_fabric_trace, make model-test
      - passing
    * - C10
-     - Layout of the encoder blocks with the boundary delays of the SDC. The delays are taken from an ideal clock edge, while each block's own clock tree reaches its flops 370 to 415 ps late. Every boundary input then needs about 300 ps of hold buffers (over 1,100 inputs in the front end, 1,663 in the back end), and every output flop loses the insertion from the 35% of the period left to the block.
+     - Layout of the encoder blocks with the boundary delays of the SDC. The delays are taken from an ideal clock edge, while each block's own clock tree reaches its flops about 360 to 415 ps late. Every boundary input then needs about 300 ps of hold buffers (over 1,100 inputs in the front end, 1,663 in the back end), and every output flop loses the insertion from the 35% of the period left to the block.
      - high
-     - Partly at first. The blocks' timing repair was allowed hold buffers up to 80% of the instance count, and the pins were spread over the block edges. The boundary budget was then reviewed (R23 to R25). Every port delay is now taken from the clock at the unit's own flops, and the hold repair hook has been removed.
+     - Partly at first. The blocks' timing repair was allowed hold buffers up to 80% of the instance count, and the pins were spread over the block edges. Cases were then worked through the boundary budget (R23 to R25). Every port delay is now taken from the clock at the unit's own flops, and the hold repair hook has been removed.
      - make pnr-enc_front and make pnr-enc_back with the earlier SDC
      - failed in three front-end and two back-end runs (Sign-off, section Layout). Superseded by R23 to R25
    * - C11
@@ -340,11 +342,10 @@ Review of the layout constraints and FIFO write power
 -----------------------------------------------------
 
 Both encoder units failed layout with the earlier constraints, and the
-fabric unit wrote its FIFO macro on every core cycle. The revised port
-delays, layout results and FIFO write gating were reviewed in the same
-way, against the SDC, the FIFO and the layout reports of the failed
-runs. The review also removed the committed flow results, because no
-netlist, layout or log is kept in the repository.
+fabric unit wrote its FIFO macro on every core cycle. Cases were worked
+through the revised port delays, layout results and FIFO write gating
+against the SDC, the FIFO and the layout reports of the failed runs. No
+netlist, layout or log of these runs is committed.
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +358,7 @@ netlist, layout or log is kept in the repository.
      - covered by
      - status
    * - R23
-     - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops 370 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
+     - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops about 360 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
      - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
@@ -369,7 +370,7 @@ netlist, layout or log is kept in the repository.
      - make pnr-enc_front
      - met, no hold violation after the clock tree and no hold buffer on ``rt_*``
    * - R25
-     - One latency figure for every unit and corner fails. Front-end insertion is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
+     - One latency figure for every unit and corner fails. Front-end insertion with the earlier SDC is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
      - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
@@ -434,3 +435,34 @@ and the edge-row floorplan is kept.
      - The pin file reads the placed macro boxes and keeps every pin stretch 6 um clear of them.
      - make pnr-enc_back in the edge-row floorplan, whose pin placement log gives the stretches
      - met. Inputs 0 to 39.79 um on the top and bottom edges, outputs 38.32 to 138.72 um on the right edge
+
+Review of the gate-level sign-off
+---------------------------------
+
+The gate-level runs had passed only on synthesized netlists, which have no
+clock tree. With the routed back end the AXI run failed, so the failure
+was traced in Icarus to its first wrong write, and the rule that decides
+which netlists count as routed was read against the layout targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 7 27 16 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - R32
+     - At zero delay a flop on a shallow clock tree changes its output before a flop or macro deeper in another tree sees the same edge. The front end's ``me_push`` and ``me_entry`` reached the routed back end's event-queue macro, four tree levels down, already changed, so rows were written a cycle early and reads of unwritten rows gave X from 751 ns.
+     - high
+     - The build compiles a copy of the sequential models with a 10 ps clock-to-output delay on every flop and latch, and the clock gates and combinational cells keep zero delay, so each edge settles through every tree before a flop output moves.
+     - make gls on the routed netlists, and two faults planted on copies of the routed back end outside the make targets (a D pin on another bit's net, a clock pin tied low)
+     - met. gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay
+   * - R33
+     - A layout's stamp reads finished when the flow ends, before its sign-off check runs, so a netlist whose check failed counted as routed in the gate-level runs.
+     - medium
+     - A netlist counts as routed only when its stamp names the tree's hash and a finished run and the unit's sign-off report, newer than the stamp, says the checks passed.
+     - make gls, whose build names each netlist's kind and the reason a routed netlist is stale
+     - met. Without the report, the routed back end was taken as stale with the reason given

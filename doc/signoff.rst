@@ -56,17 +56,17 @@ the reference pin, so every step of the flow reads it.
 Runs with the present SDC
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr JOBS=7`` passed as one run in one build folder, on seven cores
-of an otherwise idle 8-core machine, in 1 h 19 min with a peak of 19.8 GB.
-It laid out the front end (40 min) and the fabric side (35 min) from the
-start. The back end's stamp in the build folder named the tree's hash and
-a finished run, so its layout was reused as the flow's block rule reuses
-any finished run. That run had been made in another build folder of the
-same hash and was copied in. Every unit's sign-off check ran again and
-passed, and ``make pnr-report`` printed all three rows from the folder.
-The front end and the fabric side gave exactly the slacks, cell counts
-and insertion of their earlier runs below, and their detailed routers
-took the same number of passes from the same first count of violations.
+``make pnr JOBS=7`` passed in one build folder of a clean clone, with
+every unit laid out from the start: the front end in 50 min, the back end
+in 59 min and the fabric side in 41 min, 2 h 34 min in all, with a peak
+of 20.2 GiB in the back end's detailed router. For its first hour it
+shared the machine with the 2-core CI run (Continuous integration), and
+the gate-level encoder runs took two cores beside the fabric side's
+layout. Every unit's sign-off check passed, and ``make pnr-report``
+printed all three rows from the folder. Each unit gave exactly the
+slacks, cell counts and insertion of its earlier run described below,
+and each detailed router took the same number of passes from the same
+first count of violations.
 
 ``make pnr-enc_front`` routed the front end with every net routed and no
 router DRC violation. After routing it keeps setup +152.8 ps (WC) and
@@ -78,61 +78,57 @@ its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
 insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to 170.0
 ps. Global routing had no overflow, and detailed routing needed six passes
 to reach no violation (13,945 violations after the first). The run took 2
-h 44 min with a peak of 19.0 GB on a machine shared with proofs and bench
-builds, and 40 min with a peak of 18.4 GB in the ``make pnr`` run.
+h 44 min with a peak of 18.5 GiB on a machine shared with proofs and bench
+builds, and 50 min with a peak of 18.2 GiB in the ``make pnr`` run.
 
-``make pnr-enc_back`` was run twice with the present SDC. The first
-attempt, at 35% utilization with the macro placer's own placement,
-reached its clock tree step with 233 hold buffers (8,527 with the earlier
-SDC), setup +90.3 ps (WC) and hold -1.2 ps (BC) with parasitics estimated
-from the placement. Global routing then failed after its 30 extra
-iterations with 10,264 gcells over capacity (M2 4,320, M3 3,230, M4
-2,188, M5 526) and 633,042 um of wire. The macro placer had stood the
-sixteen register files in a column along the input edge, where the
-``me_entry`` and ``bp_data`` buses enter, and the congested cells lay
-along that column.
+The back end's first two attempts with the present SDC failed in global
+routing.
 
-The second attempt grew the die to 30% utilization (179 um square) and
-placed the macros by hand in four columns of four on the output side,
-pins facing the logic. No hold buffer was inserted at the clock tree, and
-``make pnr-check UNIT=enc_back STAGE=cts`` gives setup +26.1 ps (WC) and
-+197.2 ps (BC), hold +10.7 ps (WC) and +14.4 ps (BC), with insertion of
-403 to 540 ps (WC) and 268 to 388 ps (BC) over 47,407 cells. Global
-routing cut the overflow to 9 gcells (M2 3, M4 5, M5 1) with 660,744 um
-of wire, but the flow still stops at any overflow. Three of the four
-congested spots lie on the bottom edge below the second macro column,
-where ``bp_data`` pins meet the macros' read data, and one lies at the
-top edge over the first column. A third attempt would keep the bottom
-edge's pins clear of the macro columns or leave a wider channel below
-them.
+* Macro placer, 35% utilization. The clock tree step inserted 233 hold
+  buffers (8,527 with the earlier SDC), with setup +90.3 ps (WC) and hold
+  -1.2 ps (BC) on parasitics estimated from the placement. Global routing
+  failed after its 30 extra iterations with 10,264 gcells over capacity
+  (M2 4,320, M3 3,230, M4 2,188, M5 526). The macro placer had stood the
+  sixteen register files in a column along the input edge, where the
+  ``me_entry`` and ``bp_data`` buses enter, and the congestion lay along
+  that column.
+* Four columns of four, 30% utilization (179 um square), with the macros
+  at fixed positions in a placement script on the output side, pins
+  facing the logic. No hold buffer was inserted, and after the clock tree
+  (``make pnr-check UNIT=enc_back STAGE=cts``) setup was +26.1 ps (WC)
+  and +197.2 ps (BC) and hold +10.7 ps (WC) and +14.4 ps (BC), with
+  insertion of 403 to 540 ps (WC) and 268 to 388 ps (BC) over 47,407
+  cells. Global routing left 9 gcells over capacity (M2 3, M4 5, M5 1),
+  and the flow stops at any overflow. Three lay on the bottom edge below
+  the second macro column, where ``bp_data`` pins meet the macros' read
+  data, and one on the top edge over the first column.
 
-Two floorplans were then laid out side by side, each in a build folder
-of its own, with 30% utilization and the macros placed by hand:
+Two floorplans then gave the back end routing room above its macros. Each
+was laid out in a build folder of its own at 30% utilization, with the
+macro origins set by a placement script.
 
 * Edge rows. M5 stays the top layer. The macros stand in two rows of
   eight along the top and bottom edges, from a quarter of the core width
-  to its right end, the inputs keep to the left edge and to the stretches
+  to its right end. The inputs keep to the left edge and to the stretches
   of the top and bottom edges left of the rows, and the outputs take the
   right edge between the rows.
 * M6. The macros keep the four columns of the second attempt, and the
   back end routes up to M6 with its supply pins on M6.
 
-Both first runs routed globally with no overflow, the edge rows with
-567,887 um of wire and the M6 floorplan with 523,324 um. The edge rows'
-detailed routing then stopped in its first pass with 12 DRT-0255 errors
-("cannot find path"), all at the pins of the top row. That row stood at
-y 146.61 um, 0.018 um off the M4 track grid, so no M4 track crossed its
-pins, and the second attempt's rows were off the grid in the same way
-(Design review, R28). The M6 floorplan's detailed router was killed by
-the kernel for lack of memory at 14.6 GB, 30% into its first pass,
-while the other floorplan's router held 8.5 GB and other jobs shared
-the machine. Two back-end routers do not fit
-side by side in 24 GB, so from then on one waited stopped until the
-other had finished.
+The first run of each routed globally with no overflow. The edge rows'
+detailed router stopped in its first pass with 12 DRT-0255 errors
+("cannot find path"), all at the pins of the top row, which stood at y
+146.61 um, 0.018 um off the M4 track grid, as the second attempt's rows
+had been (Design review, R28). The M6 floorplan's detailed router was
+killed by the kernel for lack of memory at 14.6 GB, 30% into its first
+pass, while the other router held 8.5 GB. Two back-end routers do not fit
+side by side in 24 GB, so from then on one waited stopped until the other
+had finished.
 
-Both floorplans were laid out again with every macro origin on the track
-grid and without the global routing flag of R29, and both signed off.
-The edge rows are kept, and their run is the back end's sign-off.
+Both were laid out again with every macro origin on the track grid and
+without the global routing flag of R29, and both signed off. The edge
+rows are kept, and their run is the back end's sign-off.
+
 ``make pnr-enc_back`` routed it with every net routed and no router DRC
 violation. After routing it keeps setup +41.5 ps (WC) and +290.4 ps (BC)
 and hold +41.3 ps (WC) and +32.0 ps (BC) in clk_core, and its
@@ -145,7 +141,8 @@ detailed routing reached no violation after six passes (17,239
 violations after the first, 118 after the fourth), with 501,796 um of
 wire. The run took 1 h 46 min with six threads, of which about 35
 minutes were spent stopped while the other floorplan's router ran, and
-peaked at 20.6 GB in the detailed router.
+peaked at 20.1 GiB in the detailed router. In the ``make pnr`` run it
+took 59 min with a peak of 20.2 GiB.
 
 The M6 floorplan also routed with every net routed and no router DRC
 violation, with setup +44.4 ps (WC) and +299.0 ps (BC) and hold +48.0 ps
@@ -153,7 +150,7 @@ violation, with setup +44.4 ps (WC) and +299.0 ps (BC) and hold +48.0 ps
 for 284 endpoints, and its flops saw 305 to 401 ps (WC) and 182 to 258
 ps (BC) of insertion over 48,251 cells. Global routing had no overflow
 (M6 at 21.4% of its capacity), and detailed routing reached no violation
-after seven passes. The run took 1 h 9 min with a peak of 20.4 GB. It
+after seven passes. The run took 1 h 9 min with a peak of 19.9 GiB. It
 is not kept, because of the hold buffers, the wider clock tree and the
 parent's loss of M6 over the block (Encoder microarchitecture, section
 Floorplan). Its parent grid was checked with ``make pnr-link`` (Design
@@ -169,9 +166,9 @@ macros at 31.2% utilization (12,475 um2). Its clk_core flops see 144 to
 167 ps (WC) and 80 to 98 ps (BC) of insertion, and its clk_fabric flops
 266 to 318 ps (WC) and 160 to 198 ps (BC). Detailed routing reached no
 violation in its seventh pass (10,544 violations after the first, 9
-after the fourth). The run took 2 h 34 min with a peak of 19.5 GB beside the back
-end's early steps and test jobs, and 35 min with a peak of 19.4 GB in the
-``make pnr`` run.
+after the fourth). The run took 2 h 34 min with a peak of 19.0 GiB beside
+the back end's early steps and test jobs, and 41 min with a peak of 19.1
+GiB in the ``make pnr`` run.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,14 +241,14 @@ settings had changed since the run.
      - 0:12:30
      - 0:35:12
    * - peak memory
-     - 1,425 MB
-     - 1,010 MB
-     - 18,854 MB
+     - 1,425 MiB
+     - 1,010 MiB
+     - 18,854 MiB
 
 The fabric side was signed off with those constraints. Every net was
 routed, the router reported no DRC violation, and setup and hold were
 non-negative at both corners in both clock domains. The run took 35
-minutes and 18.9 GB of memory at 31.5% utilization. At the slow corner
+minutes and 18.4 GiB of memory at 31.5% utilization. At the slow corner
 the gray buses kept 823.4 ps (FIFO write pointer), 808.2 ps (read
 pointer), 633.7 ps (overflow count) and 840.2 ps (trigger rings) of slack
 against their bounds. The clk_core figures were setup +53.0 ps (WC) and
@@ -261,31 +258,31 @@ figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 fabric's port delays too, so the fabric was laid out again under it
 (Runs with the present SDC above).
 
-Both encoder units failed.
+Both encoder units failed, and ``make pnr-top2`` was not run, because
+neither encoder block had been routed.
 
-* ``make pnr-enc_front`` was run three times. The first stopped in the
-  clock tree step when hold repair reached the flow's buffer limit (8,815
-  buffers, worst hold slack -148 ps, 1,384 hold endpoints on the retire
-  inputs). With the limit raised, the second inserted 12,723 hold buffers
-  and passed the clock tree step (setup +14.1 ps at WC and +229.9 ps at
-  BC, hold +43.4 ps at WC and +0.8 ps at BC), and global routing then
-  overflowed by 3,751 where the buffer chains meet the input pins. The
-  third spread the pins over the block's edges, inserted 12,162 buffers
-  and overflowed by 2,707, and after its clock tree the ``trigger`` and
-  ``fe_idle`` outputs were 27.6 ps short of setup at WC. The table's row
-  is the third run after its clock tree.
-* ``make pnr-enc_back`` was run twice. At 45% utilization global routing
-  failed on congestion (overflow 22,316 on M2 and M3) near the block edge,
-  where about a thousand boundary pins meet the hold buffers of their
-  input flops. At 30% utilization and a placement density of 0.50 the
-  clock tree step failed when hold repair reached the flow's buffer limit
-  (8,527 buffers, worst hold slack -186 ps, 1,663 hold endpoints at the
-  boundary inputs). The table's row is that run at placement.
-* ``make pnr-top2`` was not run, because neither encoder block had been
-  routed.
+* Front end, first run. Hold repair in the clock tree step reached the
+  flow's buffer limit at 8,815 buffers (worst hold slack -148 ps, 1,384
+  hold endpoints on the retire inputs).
+* Front end, second run, with the limit raised. The clock tree step
+  inserted 12,723 hold buffers and passed with setup +14.1 ps (WC) and
+  +229.9 ps (BC) and hold +43.4 ps (WC) and +0.8 ps (BC). Global routing
+  then overflowed by 3,751 where the buffer chains meet the input pins.
+* Front end, third run, with the pins spread over the block's edges. It
+  inserted 12,162 hold buffers, and global routing overflowed by 2,707.
+  After its clock tree the ``trigger`` and ``fe_idle`` outputs were 27.6
+  ps short of setup at WC. The table's row is this run after its clock
+  tree.
+* Back end at 45% utilization. Global routing failed with an overflow of
+  22,316 on M2 and M3 near the block edge, where about a thousand
+  boundary pins meet the hold buffers of their input flops.
+* Back end at 30% utilization and a placement density of 0.50. Hold
+  repair in the clock tree step reached the flow's buffer limit at 8,527
+  buffers (worst hold slack -186 ps, 1,663 hold endpoints at the boundary
+  inputs). The table's row is this run at placement.
 
 The cause was the same in both units. Each block's own clock tree reaches
-its flops 370 to 415 ps after the ideal edge, so each boundary input
+its flops about 360 to 415 ps after the ideal edge, so each boundary input
 needed about 300 ps of hold buffers, and each output flop lost the
 insertion from the 35% of the period that the block keeps. The present
 SDC takes the port delays from the clock at the unit's own flops instead,
@@ -359,9 +356,9 @@ with the FIFO's ``back_idle`` input. ``make synth`` maps the encoder once
 rest and 152 macros. Outside the encoders the worst clk_core setup slack
 is +343.4 ps. The worst clk_core path is the former's beat step, from
 ``sbt_former_next_q`` to ``sbt_former_remain_s5``. Every gray bus is
-within its 1,000 ps bound, the closest being the timestamp at 370.0 ps
-(WC). The run took 8 minutes on two cores of a loaded machine, with a
-peak of 3.7 GB.
+within its bound, the closest being the timestamp port, which keeps 370.0
+ps of its 400 ps port bound (WC). The run took 8 minutes on two cores of
+a loaded machine, with a peak of 3.7 GB.
 
 In ``make synth-fabric`` the worst path from the FIFO's write valid keeps
 +337.7 ps and the one from ``back_idle`` +553.5 ps. The worst clk_fabric
@@ -421,11 +418,14 @@ SINK_WPTR and SINK_IPTR.
 
 No netlist is committed, so a gate-level run takes each netlist from the
 build folder. A netlist counts as routed only when it is the final
-netlist of a layout whose stamp names the tree's hash and a finished run.
-Otherwise the run takes the synthesized netlist, and its result line
-names the kind of each netlist and says that it is not the routed
-sign-off. The sign-off needs the two fabric runs on the routed netlists of
-all three units.
+netlist of a layout whose stamp names the tree's hash and a finished run,
+and the unit's sign-off report, written after that stamp, says that the
+checks passed. A routed netlist that fails this rule is still simulated
+and counted as stale, and the synthesized netlist is taken only where the
+build folder holds no routed one. The result line names the kind of each
+netlist, and a fabric run's line says when it is not the routed
+sign-off. The sign-off needs the two fabric runs on the routed
+netlists of all three units.
 
 The runs use Icarus from X with the platform's own cell models, because
 Icarus drives the delayed nets of their timing checks as copies of the
@@ -433,40 +433,54 @@ pins. Physical-only cells without a model get empty modules written at
 build time. The bench initializes nothing inside the design. It fails if
 a flop with a reset pin is X in the reset or after it, or a control output
 is X after reset, and it compares each hart's stream with the model byte
-for byte. Each run also finds a byte changed on purpose. The runs are at
-zero delay with no SDF, and the build prints the clock-tree depth of each
-unit, because at zero delay a flop on a shallower tree can change before
-a deeper one samples it.
+for byte. Each run also finds a byte changed on purpose.
 
-The sign-off runs have not been made, because no build folder holds all
-three routed netlists. On the synthesized netlists of the present RTL,
-``make gls`` passed all four runs in 26 minutes with a peak of 2.2 GB:
-the sv48 replay (3,000 groups, 1,099 reset flops known), the sv39 stall
-run, the fabric buffer run (3,000 groups a hart, 4,834 reset flops
-known) and the AXI run with SLVERR (STATUS 0x9, ERR_ADDR 0x8_0000_0800),
-every stream equal to the model and every changed byte found. ``make
-gls`` needs the unit netlists of ``make synth-encoder_flat`` and the
-unit syntheses first, and says so when they are missing.
+The cells have no SDF, so every buffer and gate switches at zero delay.
+The build compiles a copy of the sequential models
+(``dv/gls/gls_flop_delay.py``) in which every flop and latch output
+changes 10 ps after its clock edge, while the clock gates and the
+combinational cells keep zero delay. Each edge therefore reaches every
+level of a routed clock tree before the first flop output changes. With
+the stock models, the front end's flops on a synthesized netlist (no
+tree) changed ``me_push`` and ``me_entry`` before the routed back end's
+event-queue macro, four tree levels down, saw its own write clock, so
+rows were written a cycle early and reads of unwritten rows gave X. That
+made ``make gls-fabric-axi`` fail from 751 ns with the routed back end.
+With the delayed copy the same run passes. Two faults planted on copies
+of the routed back-end netlist, outside the make targets, still fail the
+sv48 replay: a flop's D pin
+tied to another bit's net (a stream byte differs from the model) and a
+flop's clock pin tied low (FIFO write data unknown from 150.8 ns).
 
-``make gls-fabric-axi`` with a routed back end and the synthesized front
-end and fabric side failed, with the back end of either floorplan. Every
-reset flop was known before the first edge and at the release, but from
-751 ns (edge rows) or 756 ns (M6) a control output and the AXI valid and
-ready were unknown, and the runs were stopped. The build had warned that
-clk_core reaches the routed back end's flops through 4 to 7 levels (edge
-rows) or 7 to 8 levels (M6) and the synthesized units' flops through
-none, so at zero delay a flop on the shallower tree can change before one
-on the deeper tree samples it. The failure was not analysed further, and
-it is among the known issues.
+On the routed netlists of the ``make pnr`` build folder, the four runs of
+``make gls`` passed, run as ``make -j2 gls-encoder-sv48 gls-encoder-sv39``
+beside the fabric side's layout (4 min) and ``make -j2 gls-fabric-buffer
+gls-fabric-axi`` after it (26 min, peak 2.0 GiB). Every result line named
+each netlist routed, every stream equalled the model, every changed byte
+was found, and no flop with a reset pin was X before the first edge or at
+the release.
 
-Before that, ``make gls-fabric-axi`` ran the routed fabric side
-and front end with the synthesized back end (2,000 groups a hart, 660 s of
-simulation on a loaded machine). Both streams equal the model up to the
-SLVERR, STATUS reads 0x9 with ERR_ADDR 0x8_0000_0800, and all 4,834 reset
-flops are known before the first edge and at the release. With the
-netlists copied into another build folder by hand, the same targets on
-the routed front end with the synthesized back end and fabric passed both fabric runs (buffer 3,000 groups a hart in
-1,762 s, AXI in 701 s) and the sv48 encoder replay in units mode (391 s).
+==============  ==========  ==============================================
+run             simulation  result
+==============  ==========  ==============================================
+sv48 replay     226 s       3,000 groups, 1,100 reset flops known
+sv39 stall      141 s       1,218 groups, stall raised 5 times, 394 groups
+                            deferred, FIFO full for 785 cycles
+fabric buffer   1,538 s     3,000 groups a hart, 4,834 reset flops known
+fabric AXI      721 s       2,000 groups a hart, SLVERR on burst 8, STATUS
+                            0x9, ERR_ADDR 0x8_0000_0800, 4,834 reset flops
+                            known
+==============  ==========  ==============================================
+
+On the synthesized netlists of the present RTL, with the delayed models,
+the four runs pass as well: the sv48 replay (3,000 groups, 1,099 reset
+flops known), the sv39 stall run (1,218 groups), the fabric buffer run
+(3,000 groups a hart, 4,834 reset flops known) and the AXI run with
+SLVERR (STATUS 0x9, ERR_ADDR 0x8_0000_0800), every stream equal to the
+model and every changed byte found. These were run as the single
+targets, not as one ``make gls``. ``make gls`` needs the unit netlists of
+``make synth-encoder_flat`` and the unit syntheses where a unit has no
+routed netlist, and says so when they are missing.
 
 Coverage, proofs and mutants
 ----------------------------
@@ -497,13 +511,29 @@ blocks, so continuous assignments have no points of their own.
 * funnel order, layout, progress, flush, discard and session start by
   k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
-* mutants M048 (two partitions), M004, M060 and M079, equivalent by eqy,
-  and M017, M040, M053, M066, M074, M075, M085, M100 and M102, equivalent
-  by SymbiYosys miters of the original and the mutated unit from one
-  reset (``make formal-eqy-m017``, ``make formal-miter-mNNN``);
+* the equivalence of 13 mutants, by eqy or by SymbiYosys miters of the
+  original and the mutated unit from one reset, as the table below gives;
 * the lag proof and the difference cover of the waived M094 (``make
   formal-miter-m094-lag``, ``make formal-miter-m094``) and the FIFO's
   reset lemma (``make formal-lemma-fifo-reset``).
+
+======  =======  ==============================================================
+mutant  proof    make target
+======  =======  ==============================================================
+M004    eqy      ``make formal-eqy-m004``
+M048    eqy      ``make formal-eqy``, which runs ``formal-eqy-m048-hit`` and ``formal-eqy-m048-index``
+M060    eqy      ``make formal-eqy-m060``
+M079    eqy      ``make formal-eqy-m079``
+M017    miter    ``make formal-eqy-m017``
+M040    miter    ``make formal-miter-m040``
+M053    miter    ``make formal-miter-m053``
+M066    miter    ``make formal-miter-m066``
+M074    miter    ``make formal-miter-m074``
+M075    miter    ``make formal-miter-m075``
+M085    miter    ``make formal-miter-m085-unit`` (timebase) and ``make formal-miter-m085`` (timebase and front end)
+M100    miter    ``make formal-miter-m100``
+M102    miter    ``make formal-miter-m102``
+======  =======  ==============================================================
 
 ``make mutants`` runs every row of the mutant table
 (``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
@@ -521,11 +551,15 @@ test (``make unit-regs``), now that the interface specification decides
 which pulses after a fabric reset are carried. The reset tests
 ``reset_core_first_access`` and ``reset_core_enable`` were written for
 M074, M075, M085 and M094 and do not kill them, which the proofs above
-explain. The table's status column
-holds each row's last result. CI runs every row and prints the counts by
-outcome (91 rows: 77 killed, 13 equivalent, 1 waived, 0 survived), with
-the bench builds on a compiler cache so that a copy compiles only the
-files its fault changed. The proof targets run in ``make formal``.
+explain. The table's status column holds the outcome that the mutant
+script wrote the last time it was run with its record option, which no
+make target passes, except that a row marked equivalent or waived keeps
+that status when its test passes. ``make mutants`` writes the outcomes of
+each run to a results file in the build folder and leaves the table as it
+is. CI runs every row and prints the counts by outcome (91 rows: 77
+killed, 13 equivalent, 1 waived, 0 survived), with the bench builds on
+a compiler cache so that a copy compiles only the files its fault
+changed. The proof targets run in ``make formal``.
 
 Top-level test limits
 ---------------------
@@ -627,18 +661,19 @@ Continuous integration
 All steps share one job server with a slot for each core, so the proofs,
 the bench compiles and the mutant copies never run more jobs than there
 are cores, and the FIFO proof and the longest top-level runs start first.
-The test step builds the two benches once with coverage counters, so the
-coverage step only merges their data with the packer bench's cover
-points. The unit tests are a step of their own, built without
-optimization, and the mutant step takes their results as its unchanged
-runs. ``build/ci_summary.txt`` lists the wall time and processor time of
-each step.
+The test step builds the two benches once with coverage counters. The
+coverage step then builds the packer bench again with coverage counters,
+reruns its seeds and merges their data with that of the test step. The
+unit tests are a step of their own, built without optimization, and the
+mutant step takes their results as its unchanged runs.
+``build/ci_summary.txt`` lists the wall time and processor time of each
+step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
 empty HOME, package installation included, and every step passed: the
 top-level and encoder runs, 460 model tests, every unit bench, the proofs
-and all 91 mutant rows. The 8-core run had the machine to itself, and
-the 2-core run shared it, so its figure is an upper bound.
+and all 91 mutant rows. Neither run had the machine to itself, so both
+figures are upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -649,21 +684,18 @@ the 2-core run shared it, so its figure is an upper bound.
      - processor time
      - steps, wall and processor time
    * - 8
-     - 12.6 minutes
-     - 5,351 s
-     - formal 516 s and 1,534 s, test 639 s and 1,224 s, units 97 s and
-       285 s, mutants 657 s and 2,255 s, elab 11 s, lint 7 s, coverage
-       10 s, on an otherwise idle machine. Earlier runs beside a
-       gate-level run and beside two layouts took 14.7 and 19.8 minutes.
+     - 17.9 minutes
+     - 6,585 s
+     - formal 618 s and 1,864 s, test 791 s and 1,434 s, units 171 s and
+       358 s, mutants 876 s and 2,877 s, elab 13 s, lint 7 s, coverage
+       29 s. Two gate-level fabric runs shared the machine throughout.
    * - 2 (``taskset -c 0,1``)
-     - 73.4 minutes
-     - 7,468 s
-     - formal 2,916 s and 2,381 s, test 2,380 s and 1,738 s, units 425 s
-       and 402 s, mutants 1,480 s and 2,858 s, elab 19 s, lint 14 s,
-       coverage 26 s. Layout runs were pinned to the other six cores, and
-       an OpenROAD process shared the two cores for part of the run.
+     - 49.7 minutes
+     - 5,812 s
+     - formal 1,538 s and 1,547 s, test 1,331 s and 1,287 s, units 277 s
+       and 319 s, mutants 1,335 s and 2,612 s, elab 15 s, lint 9 s,
+       coverage 18 s. ``make pnr`` was pinned to the other six cores.
 
-The 8-core run was made on the tree just before this figure was
-written in, and the 2-core run on an earlier tree that differs from the
-present one only in documents and layout settings, which CI does not
-read.
+Both runs were made on this release's tree before its last changes to the
+documents. The 2-core run's tree also had the register table's earlier
+description of OVF_COUNT, which no build reads.
