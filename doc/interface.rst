@@ -42,6 +42,11 @@ rt_target     in     64x4H           next address after a transfer
 rt_priv       in     2x4H            privilege of the block
 rt_context    in     32x4H           context ID of the block
 rt_cause      in     7x4H            trap cause, bit 6 the interrupt flag
+mr_valid      in     4H              memory record present
+mr_block      in     2x4H            block record (lane) of the instruction
+mr_offset     in     5x4H            byte offset of the instruction in it
+mr_store      in     4H              1 for a store, 0 for a load
+mr_addr       in     64x4H           effective address of the access
 stall         out    H               asks hart h to stop retiring
 trigger       out    H               pulse for each group with a trigger match
 time_gray     in     64              SoC timebase count, gray coded
@@ -75,7 +80,8 @@ bresp         in     2               write response
 bid           in     4               response ID, ignored
 ============  =====  ==============  =========================================
 
-H is NUM_HARTS. The retire ports, ``stall`` and ``trigger`` belong to
+H is NUM_HARTS. The retire ports (``rt_*``), the memory record ports (``mr_*``), ``stall``
+and ``trigger`` belong to
 ``clk_core``. ``time_gray`` and both resets are asynchronous to both
 clocks. Everything else belongs to ``clk_fabric``. There is no read
 address or read data channel, because the writer never reads system
@@ -144,6 +150,46 @@ record before the trap ends at the epc.
 When ``stall`` of a hart is high the core must stop presenting records
 within two ``clk_core`` cycles, and it may present records in those two
 cycles.
+
+Memory records
+--------------
+
+Beside its block records, a hart presents up to four memory records a
+cycle, filled from lane 0 upward and in program order, so ``mr_valid`` of a
+hart is 0000, 0001, 0011, 0111 or 1111. There is one record for every
+retired memory instruction of the group's blocks. ``mr_block`` names the
+block record (0 to 3) that holds the instruction and ``mr_offset`` its
+byte offset from that block's ``rt_start``, so the instruction lies at
+``rt_start + mr_offset`` and inside the block. A trap record has no memory
+records. A memory record is sampled with the group, and ``mr_*`` of a
+cycle without block records are ignored.
+
+``mr_addr`` is the effective virtual address of the access. For a vector
+instruction it is the address of the first active element, or the base
+register's value when no element is active. The instructions below are
+memory instructions, and every other instruction has no memory record.
+
+=====================================  ======  ===========================
+instructions                           store   notes
+=====================================  ======  ===========================
+LB LH LW LD LBU LHU LWU                0       opcode 0x03
+FLH FLW FLD FLQ                        0       opcode 0x07, width 1 to 4
+vector loads (unit-stride, strided,    0       opcode 0x07, width 0, 5,
+indexed, segment, whole register)              6 or 7
+C.LW C.LD C.FLD C.LWSP C.LDSP C.FLDSP  0
+LR.W LR.D                              0       opcode 0x2F
+SB SH SW SD                            1       opcode 0x23
+FSH FSW FSD FSQ                        1       opcode 0x27, width 1 to 4
+vector stores (all addressing modes)   1       opcode 0x27, width 0, 5,
+                                               6 or 7
+C.SW C.SD C.FSD C.SWSP C.SDSP C.FSDSP  1
+SC.W SC.D and every AMO                1       opcode 0x2F
+=====================================  ======  ===========================
+
+The core guarantees the count, the order and the block and offset of the
+records. A violation is flagged by an assertion, and the encoding is then
+undefined. HART_DCFG selects which records are traced (see Data trace in
+the packet format).
 
 Timebase
 --------

@@ -28,13 +28,18 @@ type    name      high nibble                            total length
 0x7     OVF       bit 4 form, bits 7:5 length minus 1    1 + L
 0x8     STOP      bit 4 form, bits 7:5 length minus 1    1 + L
 0x9     JCOUNT    count 1 to 15, or 0 for a long count   1, or 3
+0xA     DMAP      data map bits 0 to 3                   4
+0xB     DPMAP     data map bits 0 to 3                   2 + ceil((m-7)/8)
+0xC     DADDR     bit 4 is 0, bits 7:5 length minus 1    1 + L
 ======  ========  =====================================  =================
 
-Types 0xA to 0xF and a type 0 byte other than 0x00 are reserved, and a
+Types 0xD to 0xF and a type 0 byte other than 0x00 are reserved, and a
 decoder that meets one reports a format error. In the table, L is the
 length of a compressed address (1 to 8 bytes), A is the length of a full
 address, ceil(VA/8) (5, 6, 8 and 8 bytes for VA of 39, 48, 57 and 64),
-and n is the bit count of a partial map. A negative byte count in the
+n is the bit count of a partial map and m that of a partial data map. A
+SYNC or TRAP is one byte longer while data trace is on (see Sync
+contents). Types 0xA to 0xC appear only while data trace is on. A negative byte count in the
 table means zero bytes.
 
 Field sizes
@@ -118,7 +123,21 @@ bits   field            encoding
 6:2    BMAP             BMAP minus 1
 8:7    JTC              0, 1, 2, 3 for 0, 4, 8 and 16 entries
 14:9   RAS              return-stack depth, 0 to 32
-15     reserved         0
+15     DATA             1 when data trace is on and a data config byte
+                        follows the config
+=====  ===============  ==================================================
+
+While data trace is on, one data config byte follows the two config bytes,
+so the privilege and everything after it move up by one byte. With data
+trace off, bit 15 is 0 and no byte is added, so the stream is exactly that
+of a hart without data trace.
+
+=====  ===============  ==================================================
+bits   field            encoding
+=====  ===============  ==================================================
+1:0    mode             1 loads, 2 stores, 3 both (0 is never sent)
+3:2    table            0, 1, 2, 3 for 0, 4, 8 and 16 entries
+7:4    reserved         0
 =====  ===============  ==================================================
 
 The sync reason is the high nibble of the SYNC header.
@@ -263,8 +282,11 @@ Periodic sync
 -------------
 
 The encoder keeps a packet counter C of every packet it sends, of every
-type except PAD, marker groups included. An aligned sync sets C to the
-number of packets that follow it in its own group. Groups are numbered
+type except PAD, DMAP, DPMAP and DADDR, marker groups included. While
+data trace is on, every traced item also adds one to C, counted as a
+packet of its block's record that follows the record's barrier. An aligned
+sync sets C to the number of packets that follow it in its own group,
+its block's items and those of later blocks of the group included. Groups are numbered
 for this rule only when they are admitted and trace a record or carry a
 barrier. When C is at or above SYNC_PER after such a group g and no
 periodic sync is pending, one becomes pending. It is sent at the first
@@ -304,6 +326,70 @@ exhaustive search of the model over lane kinds and barriers (VA 64, BMAP
 packets and 126 bytes, or 133 bytes with the PAD of its aligned SYNC. A
 stop marker writes at most 3 packets and 17 bytes, and an overflow marker
 with the STOP behind its OVF at most 4 packets and 26 bytes.
+
+Data trace
+----------
+
+While a hart's data mode (HART_DCFG.MODE) is not off, the stream also
+carries the effective address of every traced load, store or both. An
+item is one retired memory instruction of a traced block whose kind the
+mode selects. A trap record has no items, and the blocks that are not
+traced (including a block at which tracing ends) send none.
+
+Items are compressed in program order by a stride table of T entries (T is
+HART_DCFG.TABLE, 0, 4, 8 or 16), which the decoder keeps as well. Every
+address A is taken as its low VA bits, sign-extended from bit VA-1, as a
+target is. The instruction's own address P (its block's start plus its
+offset) selects entry (P >> 1) mod T. An entry holds a valid bit, a last
+address and a 16-bit signed stride. For each item, in order:
+
+* The item is a hit when its entry is valid and A equals the entry's last
+  address plus its stride, modulo 2^VA. A hit adds a 1 to the data map
+  and sends nothing else.
+* Otherwise it is a miss. A miss adds a 0 to the data map and sends a
+  DADDR. Its reference R is the entry's last address when the entry is
+  valid, and otherwise the previous item's address. The DADDR holds
+  D = (A - R) mod 2^VA, sign-extended from bit VA-1 and trimmed to the
+  fewest whole bytes L (1 to 8) as under Address compression. There is no
+  XOR form, and bit 4 of the header is 0.
+* The entry is then updated. When it was valid and A minus its last
+  address, modulo 2^VA and sign-extended from bit VA-1, lies in -32768 to
+  32767, that difference becomes the stride, and otherwise the stride
+  becomes 0. The last address becomes A and the entry becomes valid.
+* The previous item's address becomes A.
+
+With T of 0 there is no table and no data map. Every item is then a DADDR
+against the previous item's address.
+
+A DMAP carries exactly 28 item bits, bit i being the i-th oldest item and
+1 a hit. Bits 0 to 3 sit in the header's high nibble and bits 4 to 27 in
+the three bytes after it. A DPMAP carries m bits (1 to 27), laid out as a
+PMAP: its second byte holds m in bits 4:0 and bits 4 to 6 in bits 7:5,
+and bit 7 onward fill the bytes after it. Unused bits are 0. For each item
+the encoder adds its bit, writes a DMAP when that bit fills the map, and
+then writes the item's DADDR if it missed.
+
+The items form a third in-order sub-stream, beside map bits and targets,
+in DMAP, DPMAP and DADDR packets. A data map bit and a data address are
+read ahead in the same way as map bits and targets. The barriers (SYNC,
+TRAP, STOP and OVF) cut the stream into intervals. Every data packet of
+the items of an interval lies inside that interval, after the barrier that
+opens it and before the one that closes it, and before the PAD bytes of an
+aligned SYNC. Within an interval the order of data packets among the other
+packets is free, and the decoder must not depend on it. The order of the
+data packets among themselves is fixed, as is that of the other packets.
+
+Before each barrier the encoder writes a DPMAP when the data map holds
+bits. Every barrier then clears the stride table and sets the previous
+item's address to 0, in the encoder and in the decoder alike.
+
+The decoder classifies every instruction it walks past from the image.
+Each traced memory instruction of a kind that the mode selects takes the
+next data map bit (unless T is 0) and, on a 0 or with T of 0, the next
+DADDR, and its address follows from the table as above. The instructions
+that count as loads and stores are listed in the interface specification
+(section Memory records). The mode and T are read from the data config
+byte of every SYNC and TRAP.
 
 Limits of the decoder
 ---------------------

@@ -42,6 +42,9 @@ localparam [3:0] SBT_PKT_TRAP = 4'h6;
 localparam [3:0] SBT_PKT_OVF = 4'h7;
 localparam [3:0] SBT_PKT_STOP = 4'h8;
 localparam [3:0] SBT_PKT_JCOUNT = 4'h9;
+localparam [3:0] SBT_PKT_DMAP = 4'hA;
+localparam [3:0] SBT_PKT_DPMAP = 4'hB;
+localparam [3:0] SBT_PKT_DADDR = 4'hC;
 
 // SYNC REASONS
 localparam [3:0] SBT_REASON_ENABLE = 4'd1;
@@ -114,3 +117,64 @@ localparam SBT_BP_REASON = SBT_BP_CAUSE + SBT_CAUSE_W;  // 4 bits
 localparam SBT_BP_PRIV = SBT_BP_REASON + 4;
 localparam SBT_BP_W = SBT_BP_PRIV + SBT_PRIV_W;
 localparam SBT_BP_WORDS = 3;  // 64-bit register-file words
+
+// MEMORY RECORDS
+localparam SBT_MEM_LANES = 4;
+localparam SBT_MEM_BLOCK_W = 2;  // block record of the group that holds the instruction
+localparam SBT_MEM_OFFSET_W = 5;  // byte offset of the instruction in its block
+
+// DATA TRACE CONFIGURATION
+// cfg_data holds HART_DCFG bits 6:0, the mode in 1:0 and the table size
+// (0, 4, 8 or 16 entries) in 6:2.
+localparam SBT_CFG_DATA_W = 7;
+localparam SBT_CFG_DMODE_LSB = 0;
+localparam SBT_CFG_DMODE_W = 2;
+localparam SBT_CFG_DTABLE_LSB = 2;
+localparam SBT_CFG_DTABLE_W = 5;
+localparam [1:0] SBT_DMODE_OFF = 2'd0;
+localparam [1:0] SBT_DMODE_LOADS = 2'd1;
+localparam [1:0] SBT_DMODE_STORES = 2'd2;
+localparam [1:0] SBT_DMODE_BOTH = 2'd3;
+localparam SBT_SYNC_CFG_EXT = 15;  // config bit that announces the data config byte
+
+// DATA COMPRESSION
+localparam SBT_DT_ENTRIES = 16;
+localparam SBT_DT_IDX_W = 4;
+localparam SBT_DT_INDEX_SHIFT = 1;  // table index is (pc >> 1) mod table size
+localparam SBT_DT_STRIDE_W = 16;
+localparam SBT_DMAP_BITS = 28;
+localparam SBT_DPMAP_CNT_W = 5;
+localparam SBT_DMAP_BYTES = 4;
+localparam SBT_DPMAP_BYTES = 5;  // at 27 bits
+localparam SBT_DADDR_BYTES = 9;
+
+// DATA QUEUE ENTRY
+// One entry an item, in program order. BEFORE counts the group's barriers
+// between the previous entry of the group and this item, and AFTER, on the
+// group's last entry only, those behind its item. A group with barriers and
+// no item writes one entry with ITEM clear and the count in AFTER.
+localparam SBT_DE_ADDR = 0;  // effective address, as presented
+localparam SBT_DE_INDEX = SBT_DE_ADDR + SBT_ADDR_W;  // table index, 4 bits
+localparam SBT_DE_ITEM = SBT_DE_INDEX + SBT_DT_IDX_W;
+localparam SBT_DE_BEFORE = SBT_DE_ITEM + 1;  // 3 bits
+localparam SBT_DE_AFTER = SBT_DE_BEFORE + 3;  // 3 bits
+localparam SBT_DE_W = SBT_DE_AFTER + 3;
+localparam SBT_DE_BAR_W = 3;
+localparam SBT_DE_WORDS = 2;  // 64-bit register-file words
+localparam SBT_DQ_BANKS = 4;  // one bank an entry of a group
+localparam SBT_DQ_BANK_ROWS = 16;
+localparam SBT_DQ_DEPTH = SBT_DQ_BANKS * SBT_DQ_BANK_ROWS;
+localparam SBT_DQ_PTR_W = 6;
+localparam SBT_DQ_PUSH_W = 3;  // entries written or taken in one cycle, 0 to 4
+
+// DATA PACKET ENTRY
+// The compressor's output, one data packet or one token an entry. A token
+// has LEN 0 and marks the end of an interval of the data sub-stream.
+localparam SBT_DP_DATA = 0;  // packet bytes, byte 0 in bits 7:0
+localparam SBT_DP_LEN = SBT_DP_DATA + 8 * SBT_DADDR_BYTES;  // 0 to 9, 4 bits
+localparam SBT_DP_TOKEN = SBT_DP_LEN + 4;
+localparam SBT_DP_W = SBT_DP_TOKEN + 1;
+localparam SBT_DP_LANES = 4;  // entries pushed in one cycle
+localparam SBT_DP_PUSH_W = 3;  // 0 to 4
+localparam SBT_DP_DEPTH = 16;  // output queue in the back-end unit
+localparam SBT_DP_CREDIT_W = 5;

@@ -124,6 +124,15 @@ localparam SBT_HART_CFG_PRIV_WIDTH = 4;
 localparam SBT_HART_CFG_STALL_EN_LSB = 28;
 localparam SBT_HART_CFG_STALL_EN_WIDTH = 1;
 
+localparam [11:0] SBT_REG_HART_DCFG = 12'h120;
+localparam SBT_REG_HART_DCFG_COUNT = 8;
+localparam SBT_REG_HART_DCFG_STRIDE = 4;
+localparam [31:0] SBT_RST_HART_DCFG = 32'h00000000;
+localparam SBT_HART_DCFG_MODE_LSB = 0;
+localparam SBT_HART_DCFG_MODE_WIDTH = 2;
+localparam SBT_HART_DCFG_TABLE_LSB = 2;
+localparam SBT_HART_DCFG_TABLE_WIDTH = 5;
+
 localparam [11:0] SBT_REG_OVF_COUNT = 12'h140;
 localparam SBT_REG_OVF_COUNT_COUNT = 8;
 localparam SBT_REG_OVF_COUNT_STRIDE = 4;
