@@ -327,6 +327,14 @@ packets and 126 bytes, or 133 bytes with the PAD of its aligned SYNC. A
 stop marker writes at most 3 packets and 17 bytes, and an overflow marker
 with the STOP behind its OVF at most 4 packets and 26 bytes.
 
+Data trace adds the DPMAP ahead of each barrier, a DMAP, up to four DADDRs
+of 9 bytes and one byte in every SYNC and TRAP. The same search with loads
+and stores traced (table of 16 entries, every item a miss, ``sbt_model.py
+largest --data``) gives the largest legal group as 18 packets and 177
+bytes, or 179 bytes with the PAD of its aligned SYNC. A marker group then
+writes at most 4 packets and 22 bytes, and 5 packets and 31 bytes with the
+STOP behind its OVF, because only the OVF finds bits in the data map.
+
 Data trace
 ----------
 

@@ -25,11 +25,11 @@ def _write_binary(data, path):
 
 
 def _commit_records(path, elf_path):
-    entries = records.read_commits(path)
+    entries, addresses = records.read_commit_log(path)
     if not entries:
         raise records.FormatError(f"{path}: no commit lines")
     image = elf.Image(elf_path) if elf_path else None
-    return entries, records.retire_records(entries, image)
+    return entries, records.retire_records(entries, image, addresses)
 
 
 # COMMANDS
@@ -146,6 +146,7 @@ def command_decode(args):
         print(note, file=sys.stderr)
     where = "" if args.stream else f", hart {args.hart}"
     segments = [segment for segment in result.segments if segment]
+    addresses = [items for segment, items in zip(result.segments, result.addresses) if segment]
     total = sum(len(segment) for segment in segments)
     regain_lines, late = _regain_report(result, limit)
 
@@ -166,15 +167,19 @@ def command_decode(args):
         print(f"PASS: hart {args.hart} has no entry point after the oldest segment, "
               "so there is no decodable data and 0 PCs are checked")
         return 0
-    log_pcs = [pc for _, pc, _ in records.read_commits(args.check)]
-    ok, checked, message = decoder.check_segments(segments, log_pcs, allow_empty=args.full)
+    log_entries, log_addresses = records.read_commit_log(args.check)
+    log_pcs = [pc for _, pc, _ in log_entries]
+    ok, checked, message = decoder.check_segments(segments, log_pcs, args.full, addresses,
+                                                  log_addresses)
+    items = sum(len(found) for found in addresses)
     gaps = ", ".join(result.gaps) or "none"
     for line in regain_lines:
         print(line)
     for problem in late:
         print(f"FAIL: {problem}")
     if ok and not result.errors and not late:
-        print(f"PASS: {checked} PCs checked in {_count(len(segments), 'segment')} against "
+        data = f" and {_count(items, 'data address')}" if items else ""
+        print(f"PASS: {checked} PCs{data} checked in {_count(len(segments), 'segment')} against "
               f"{_count(len(log_pcs), 'log line')}, {_count(len(result.gaps), 'gap')} "
               f"({gaps}){where}")
         return 0
@@ -240,9 +245,14 @@ def _placement(result):
     return f"at the latest of {result.places} places that fit"
 
 
+def _geometric_mean(values):
+    return math.exp(sum(math.log(value) for value in values) / len(values))
+
+
 def command_stats(args):
     cfg = config.load(args.cfg)
     rates = []
+    logs = []
     print(f"{'program':<16} {'instructions':>12} {'bytes':>8} {'bits/instr':>10}")
     for path in args.commits:
         entries, retired = _commit_records(path, None)
@@ -250,9 +260,32 @@ def command_stats(args):
         rate = 8 * size / len(entries)
         rates.append(rate)
         name = os.path.splitext(os.path.basename(path))[0]
+        logs.append((name, retired, size))
         print(f"{name:<16} {len(entries):>12} {size:>8} {rate:>10.3f}")
-    mean = math.exp(sum(math.log(rate) for rate in rates) / len(rates))
-    print(f"{'geometric mean':<16} {'':>12} {'':>8} {mean:>10.3f}")
+    print(f"{'geometric mean':<16} {'':>12} {'':>8} {_geometric_mean(rates):>10.3f}")
+
+    # The cost of data trace is the growth of the whole stream, SYNC bytes and
+    # earlier periodic syncs included, over the same log without it.
+    tables = (16, 0)
+    print("\ndata trace of loads and stores, stream bits per traced memory instruction")
+    print(f"{'program':<16} {'accesses':>12} " + " ".join(f"{f'table {size}':>10}"
+                                                      for size in tables))
+    costs = {size: [] for size in tables}
+    for name, retired, size in logs:
+        accesses = sum(len(record.memory) for record in retired)
+        if not accesses:
+            print(f"{name:<16} {accesses:>12} " + " ".join(f"{'-':>10}" for _ in tables))
+            continue
+        row = []
+        for table in tables:
+            settings = cfg._replace(data_mode=config.DATA_BOTH, data_table=table)
+            grown = len(encoder.encode_commit_records(retired, settings).output()) - size
+            costs[table].append(8 * grown / accesses)
+            row.append(f"{costs[table][-1]:>10.3f}")
+        print(f"{name:<16} {accesses:>12} " + " ".join(row))
+    if all(costs.values()):
+        print(f"{'geometric mean':<16} {'':>12} "
+              + " ".join(f"{_geometric_mean(costs[table]):>10.3f}" for table in tables))
     return 0
 
 
@@ -275,13 +308,16 @@ def command_sink(args):
 
 def command_largest(args):
     print(f"{'BMAP':>4} {'packets':>7} {'bytes':>5} {'with PAD':>8}")
-    results = [bounds.largest_group(bmap) for bmap in range(1, 33)]
-    for result in results:
-        print(f"{result.bmap:>4} {result.packets:>7} {result.bytes:>5} {result.padded:>8}")
+    results = []
+    for bmap in range(1, 33):
+        result = bounds.largest_group(bmap, args.data)
+        results.append(result)
+        print(f"{result.bmap:>4} {result.packets:>7} {result.bytes:>5} {result.padded:>8}",
+              flush=True)
     top_packets = max(results, key=lambda result: result.packets)
     top_bytes = max(results, key=lambda result: result.bytes)
     top_padded = max(results, key=lambda result: result.padded)
-    marker_packets, marker_bytes = bounds.largest_marker()
+    marker_packets, marker_bytes = bounds.largest_marker(args.data)
     print(f"most packets {top_packets.packets} at BMAP {top_packets.bmap}: "
           f"{', '.join(top_packets.packets_group)}")
     print(f"most bytes {top_bytes.bytes} at BMAP {top_bytes.bmap}: "
@@ -380,7 +416,9 @@ def _parser():
     stats = commands.add_parser(
         "stats", help="bits per retired instruction of commit logs",
         description="Encode each log with canonical grouping and print stream bits per "
-                    "retired instruction and the geometric mean.")
+                    "retired instruction and the geometric mean, then the stream bits that "
+                    "data trace of loads and stores adds per traced memory instruction, with "
+                    "a table of 16 entries and without one.")
     stats.add_argument("--cfg", required=True, help="hart configuration (JSON)")
     stats.add_argument("commits", nargs="+", help="commit logs")
     stats.set_defaults(run=command_stats)
@@ -400,6 +438,9 @@ def _parser():
     largest = commands.add_parser(
         "largest", help="search for the largest legal group",
         description="Search every lane kind and barrier for BMAP 1 to 32 at VA 64.")
+    largest.add_argument("--data", action="store_true",
+                         help="trace loads and stores with a table of 16 entries, and give "
+                              "each traced block up to the group's four memory records")
     largest.set_defaults(run=command_largest)
     return parser
 

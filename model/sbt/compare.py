@@ -1,6 +1,7 @@
 import bisect
 
-from .encoder import FRAME_BYTES, PACKET_NAMES, RESTART, SYNC
+from .decoder import DecodeError, packet_length
+from .encoder import DATA_TYPES, FRAME_BYTES, PACKET_NAMES, RESTART, SYNC
 from .sink import hart_stream
 
 TIMESTAMP_BYTES = 8
@@ -11,6 +12,7 @@ RESTART_HEADER = SYNC | RESTART << 4
 BLOCK_BYTES = 256
 TRIGGER_LATENCY = 4  # core cycles from a group at the retire ports to its pulse
 TRIGGER_REPORTS = 5
+LONGEST_PACKET = 9  # of the packets that an interval can hold
 
 
 def _mask(stream):
@@ -32,6 +34,109 @@ def _first_difference(expected, mask, offset, observed):
             if expected[where] != observed[index] and not mask[where]:
                 return index
     return None
+
+
+# DATA TRACE INTERVALS
+def _difference(epoch, mask, offset, observed):
+    """First observed index that differs, as (index, description) or None.
+
+    With data trace on, the data packets of an interval may lie anywhere among
+    its other packets. An interval then matches when its instruction packets
+    and its data packets each match in order, and every barrier and PAD run
+    must still be at the same offset. The description is None for a plain
+    byte difference.
+    """
+    index = _first_difference(epoch.data, mask, offset, observed)
+    if index is None or not epoch.data_trace:
+        return None if index is None else (index, None)
+
+    intervals = epoch.intervals()
+    lows = [interval[0] for interval in intervals]
+    end = offset + len(observed)
+    number = max(0, bisect.bisect_right(lows, offset) - 1)
+    position = offset
+    while position < end:
+        if number < len(intervals) and intervals[number][1] <= position:
+            number += 1
+            continue
+        low, high, packets = intervals[number] if number < len(intervals) \
+            else (end, end, [])
+        if position < low:
+            fixed = min(low, end)
+            index = _first_difference(epoch.data, mask, position,
+                                      observed[position - offset:fixed - offset])
+            if index is not None:
+                return position - offset + index, None
+            position = fixed
+            continue
+        cut = min(high, end)
+        found = _interval_difference(epoch, number, position,
+                                     observed[position - offset:cut - offset])
+        if found is not None:
+            return found[0] + position - offset, found[1]
+        position = cut
+        number += 1
+    return None
+
+
+def _interval_difference(epoch, number, start, observed):
+    """Match the observed bytes of interval number from offset start onward."""
+    low, high, packets = epoch.intervals()[number]
+    expected = epoch.data
+    streams = ([packet for packet in packets if packet.type not in DATA_TYPES],
+               [packet for packet in packets if packet.type in DATA_TYPES])
+    where = f"in interval {number} (bytes {low} to {high})"
+    if start > low:
+        return _suffix_difference(epoch, streams, observed, where)
+
+    taken = [0, 0]
+    position = 0
+    while position < len(observed):
+        header = observed[position]
+        side = int(header & 0xF in DATA_TYPES)
+        kind = ("instruction", "data")[side]
+        if taken[side] == len(streams[side]):
+            return position, (f"{where}: observed header 0x{header:02x} where the interval "
+                              f"holds no further {kind} packet")
+        packet = streams[side][taken[side]]
+        body = expected[packet.offset:packet.offset + packet.length]
+        size = min(len(body), len(observed) - position)
+        for index in range(size):
+            if observed[position + index] != body[index]:
+                seen = bytes(observed[position:position + size]).hex()
+                return position + index, (
+                    f"{where}: expected the {kind} packet {PACKET_NAMES[packet.type]} "
+                    f"{bytes(body).hex()} (model offset {packet.offset}), observed {seen}")
+        taken[side] += 1
+        position += len(body)
+    return None
+
+
+def _suffix_difference(epoch, streams, observed, where):
+    """An interval cut by the start of the image must end as some order of its packets."""
+    bmap = epoch.config.bmap
+    expected = epoch.data
+    for skip in range(min(LONGEST_PACKET, len(observed)) + 1):
+        found = ([], [])
+        position = skip
+        try:
+            while position < len(observed):
+                length = packet_length(observed, position, bmap)
+                if length is None or position + length > len(observed):
+                    break
+                found[int(observed[position] & 0xF in DATA_TYPES)].append(
+                    bytes(observed[position:position + length]))
+                position += length
+        except DecodeError:
+            continue
+        if position != len(observed):
+            continue
+        if all(len(found[side]) <= len(streams[side]) and found[side] == [
+                bytes(expected[packet.offset:packet.offset + packet.length])
+                for packet in streams[side][len(streams[side]) - len(found[side]):]]
+               for side in (0, 1)):
+            return None
+    return 0, f"{where}: the bytes ahead of the first barrier fit no order of its packets"
 
 
 def _context(stream, offset):
@@ -267,7 +372,7 @@ def _fits(candidates, places, observed, observed_entries, bytes_only=False):
             masks[index] = _mask(epoch)
         mask = masks[index]
         probe = observed[:len(epoch.data) - offset]
-        if _first_difference(epoch.data, mask, offset, probe) is not None:
+        if _difference(epoch, mask, offset, probe) is not None:
             continue
         if not bytes_only and not (_stamps_fit(epoch, offset, observed)
                                    and _flags_fit(epoch, offset, observed, observed_entries)):
@@ -294,7 +399,7 @@ def _first_fit(candidates, places, observed, observed_entries=None):
         if offset + min(len(observed), FRAME_BYTES) > len(epoch.data):
             continue
         mask = _mask(epoch)
-        if _first_difference(epoch.data, mask, offset, observed) is not None:
+        if _difference(epoch, mask, offset, observed) is not None:
             continue
         match = index, number, epoch, mask, offset
         if offset + len(observed) <= len(epoch.data) and _stamps_fit(epoch, offset, observed) \
@@ -387,13 +492,16 @@ def _report_mismatch(result, candidates, observed):
         result.problem(f"{len(observed)} observed bytes that the model does not expect")
         return
     number, epoch = candidates[0]
-    index = _first_difference(epoch.data, _mask(epoch), 0, observed)
-    if index is None:
-        index = min(len(observed), len(epoch.data))
-    _byte_problem(result, number, epoch, index, observed, index)
+    found = _difference(epoch, _mask(epoch), 0, observed)
+    if found is None:
+        found = min(len(observed), len(epoch.data)), None
+    _byte_problem(result, number, epoch, found[0], observed, found[0], found[1])
 
 
-def _byte_problem(result, number, epoch, where, observed, index):
+def _byte_problem(result, number, epoch, where, observed, index, text=None):
+    if text is not None:
+        result.problem(f"stream {number} byte offset {where}, {text}")
+        return
     expected = f"0x{epoch.data[where]:02x}" if where < len(epoch.data) else "end of stream"
     seen = f"0x{observed[index]:02x}" if index < len(observed) else "end of stream"
     context = _context(epoch, where) if where < len(epoch.data) else "after the last packet"
@@ -403,9 +511,9 @@ def _byte_problem(result, number, epoch, where, observed, index):
 
 def _check_chunk(result, number, epoch, mask, offset, observed, observed_entries, final):
     expected = epoch.data
-    index = _first_difference(expected, mask, offset, observed)
-    if index is not None:
-        _byte_problem(result, number, epoch, offset + index, observed, index)
+    found = _difference(epoch, mask, offset, observed)
+    if found is not None:
+        _byte_problem(result, number, epoch, offset + found[0], observed, found[0], found[1])
         return
     end = offset + len(observed)
     if end > len(expected):

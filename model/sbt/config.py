@@ -3,8 +3,16 @@ from typing import NamedTuple
 
 VA_CODES = {39: 0, 48: 1, 57: 2, 64: 3}
 JTC_CODES = {0: 0, 4: 1, 8: 2, 16: 3}
-FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv")
+FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv", "data_mode", "data_table")
 REQUIRED = FIELDS[:5]
+
+# DATA TRACE
+DATA_OFF = 0
+DATA_LOADS = 1
+DATA_STORES = 2
+DATA_BOTH = 3
+DATA_TABLE_CODES = {0: 0, 4: 1, 8: 2, 16: 3}
+CODE_DATA_BIT = 15
 
 # COMPARATORS
 ADDRESS_COMPARATORS = 4
@@ -52,6 +60,8 @@ class Config(NamedTuple):
     ctx_mask: tuple = (0,) * CONTEXT_COMPARATORS
     ctx_action: tuple = (ACTION_OFF,) * CONTEXT_COMPARATORS
     range_mode: tuple = (RANGE_SINGLE,) * PAIRS
+    data_mode: int = DATA_OFF
+    data_table: int = 0
 
     @property
     def address_bytes(self):
@@ -61,7 +71,18 @@ class Config(NamedTuple):
     def code(self):
         """The 16-bit config field of SYNC and TRAP."""
         return (VA_CODES[self.va] | (self.bmap - 1) << 2 | JTC_CODES[self.jtc] << 7
-                | self.ras << 9)
+                | self.ras << 9 | (self.data_mode != DATA_OFF) << CODE_DATA_BIT)
+
+    @property
+    def data_code(self):
+        """The data config byte that follows the config field, or None with data trace off."""
+        if self.data_mode == DATA_OFF:
+            return None
+        return self.data_mode | DATA_TABLE_CODES[self.data_table] << 2
+
+    def traces(self, store):
+        """Whether the data mode selects a load (store 0) or a store (store 1)."""
+        return bool(self.data_mode >> store & 1)
 
     @property
     def cmp_ctrl(self):
@@ -102,6 +123,10 @@ def check(config):
         raise ConfigError(f"sync_per {config.sync_per} is not 16 to 65536")
     if not 0 <= config.priv <= 0xF:
         raise ConfigError(f"priv {config.priv} is not a 4-bit mask")
+    if config.data_mode not in (DATA_OFF, DATA_LOADS, DATA_STORES, DATA_BOTH):
+        raise ConfigError(f"data_mode {config.data_mode} is not 0 to 3")
+    if config.data_table not in DATA_TABLE_CODES:
+        raise ConfigError(f"data_table {config.data_table} is not 0, 4, 8 or 16")
 
     for name, (count, width, _) in COMPARATOR_FIELDS.items():
         values = getattr(config, name)
@@ -119,11 +144,24 @@ def check(config):
     return config
 
 
-def from_code(code):
-    """Config of a SYNC or TRAP config field. The filter and period are not in it."""
+def from_code(code, data_code=None):
+    """Config of a SYNC or TRAP config field and its data config byte.
+
+    The filter and period are not in it.
+    """
     va = {value: key for key, value in VA_CODES.items()}[code & 3]
     jtc = {value: key for key, value in JTC_CODES.items()}[(code >> 7) & 3]
-    return Config(va=va, bmap=((code >> 2) & 31) + 1, jtc=jtc, ras=(code >> 9) & 63)
+    data_mode = DATA_OFF
+    data_table = 0
+    if data_code is not None:
+        data_mode = data_code & 3
+        data_table = {value: key for key, value in DATA_TABLE_CODES.items()}[(data_code >> 2) & 3]
+    return Config(va=va, bmap=((code >> 2) & 31) + 1, jtc=jtc, ras=(code >> 9) & 63,
+                  data_mode=data_mode, data_table=data_table)
+
+
+def has_data_code(code):
+    return bool(code >> CODE_DATA_BIT & 1)
 
 
 def _comparator_values(name, values, where):

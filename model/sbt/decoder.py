@@ -2,9 +2,9 @@ from typing import NamedTuple
 
 from . import config as config_module
 from . import isa
-from .encoder import (ADDR, ALIGNED_REASONS, CONTEXT, ENABLE, FRAME_BYTES, JCOUNT, JTC, MAP, OVF,
-                      OVERFLOW, PACKET_NAMES, PERIODIC, PMAP, RESTART, START, STOP, SYNC, TRAP,
-                      canonical, expand)
+from .encoder import (ADDR, ALIGNED_REASONS, CONTEXT, DADDR, DATA_MAP_BITS, DMAP, DPMAP, ENABLE,
+                      FRAME_BYTES, JCOUNT, JTC, MAP, OVF, OVERFLOW, PACKET_NAMES, PERIODIC, PMAP,
+                      RESTART, START, STOP, SYNC, TRAP, canonical, data_index, data_stride, expand)
 from .isa import MASK64, sign_extend
 
 JUMP_LIMIT = 0x10000  # direct jumps between two decisions before the walk counts as lost
@@ -34,7 +34,15 @@ class Regain(NamedTuple):
 
 
 def config_bytes(code):
-    return config_module.from_code(code).address_bytes
+    """Bytes that a config field adds beyond the fixed fields: address and data config."""
+    return config_module.from_code(code).address_bytes + config_module.has_data_code(code)
+
+
+def contents_config(data, pos):
+    """Config of the sync contents at pos, with its data config byte when there is one."""
+    code = data[pos] | data[pos + 1] << 8
+    data_code = data[pos + 2] if config_module.has_data_code(code) else None
+    return config_module.from_code(code, data_code), 2 + (data_code is not None)
 
 
 def packet_length(data, pos, bmap):
@@ -69,6 +77,19 @@ def packet_length(data, pos, bmap):
         return 17 + length + config_bytes(data[where] | data[where + 1] << 8)
     if packet_type == JCOUNT:
         return 1 if header >> 4 else 3
+    if packet_type == DMAP:
+        return 1 + (DATA_MAP_BITS - 4) // 8
+    if packet_type == DPMAP:
+        if pos + 1 >= end:
+            return None
+        count = data[pos + 1] & 31
+        if count == 0 or count >= DATA_MAP_BITS:
+            raise DecodeError(f"DPMAP of {count} bits at offset {pos}")
+        return 2 + count // 8
+    if packet_type == DADDR:
+        if header & 0x10:
+            raise DecodeError(f"DADDR with bit 4 set at offset {pos}")
+        return 2 + (header >> 5)
     raise DecodeError(f"reserved header 0x{header:02x} at offset {pos}")
 
 
@@ -120,6 +141,9 @@ class Decoder:
         self.bits = []
         self.targets = []
         self.jcount = 0
+        self.data_config = config_module.Config()
+        self._clear_data()
+        self.addresses = [[]]  # (index in the segment, address, VA) of every decoded item
         self.kept = 0
         self.packets = 0
         self.open_gaps = []
@@ -132,10 +156,12 @@ class Decoder:
             self.open_gaps.append((reason, self.packets + (1 if after else 0)))
         if self.segments[-1]:
             self.segments.append([])
+            self.addresses.append([])
         self.pc = None
         self.bits = []
         self.targets = []
         self.jcount = 0
+        self._clear_data()
 
     def _regain(self, closed_by):
         for reason, position in self.open_gaps:
@@ -146,14 +172,24 @@ class Decoder:
         self.errors.append(message)
         self._gap("decode error")
 
+    def _clear_data(self):
+        self.data_bits = []
+        self.data_addresses = []
+        self.data_bit_index = 0
+        self.data_address_index = 0
+        self.data_entries = [None] * self.data_config.data_table
+        self.data_previous = 0
+
     def _load_contents(self, data, pos):
-        code = data[pos] | data[pos + 1] << 8
-        self.config = config_module.from_code(code)
+        self.config, fields = contents_config(data, pos)
+        self.data_config = self.config
+        pos += fields - 2
         size = self.config.address_bytes
         address = int.from_bytes(data[pos + 3:pos + 3 + size], "little")
         address = canonical(sign_extend(address, 8 * size), self.config.va)
         self.priv = data[pos + 2] & 3
         self.context = int.from_bytes(data[pos + 3 + size:pos + 7 + size], "little")
+        self._clear_data()
         self.reference = address
         self.ras = []
         self.cache = [None] * self.config.jtc
@@ -187,6 +223,40 @@ class Decoder:
             value = self.cache[entry[1]]
         self.reference = value
         return value
+
+    # DATA ITEMS
+    def _item(self, pc, out):
+        """Address of the traced memory instruction at pc, from the data sub-stream."""
+        va = self.config.va
+        entries = self.data_entries
+        entry = None
+        hit = False
+        if entries:
+            if self.data_bit_index >= len(self.data_bits):
+                raise DecodeError(f"no data map bit left for the access at 0x{pc:x}")
+            hit = self.data_bits[self.data_bit_index]
+            self.data_bit_index += 1
+            index = data_index(pc, len(entries))
+            entry = entries[index]
+        if hit:
+            if entry is None:
+                raise DecodeError(f"data map hit on an empty table entry at 0x{pc:x}")
+            address = canonical((entry[0] + entry[1]) & ((1 << va) - 1), va)
+        else:
+            if self.data_address_index >= len(self.data_addresses):
+                raise DecodeError(f"no DADDR left for the access at 0x{pc:x}")
+            length, payload = self.data_addresses[self.data_address_index]
+            self.data_address_index += 1
+            reference = entry[0] if entry else self.data_previous
+            address = expand(0, length, payload, reference, va)
+        if entries:
+            entries[index] = (address, data_stride(address, entry[0], va) if entry else 0)
+        self.data_previous = address
+        self.addresses[-1].append((len(out) - 1, address, va))
+
+    def _memory(self, info, pc, out):
+        if info.memory != isa.NOT_MEMORY and self.data_config.traces(info.memory):
+            self._item(pc, out)
 
     # WALK
     def _follow(self, out):
@@ -246,6 +316,7 @@ class Decoder:
                 jumps = 0
                 self.kept = len(out)
             else:
+                self._memory(info, pc, out)
                 pc = fall
         return pc
 
@@ -276,15 +347,22 @@ class Decoder:
                 raise DecodeError(f"transfer at 0x{pc:x} on the way to 0x{point:x}")
             else:
                 out.append(pc)
+                self._memory(info, pc, out)
                 pc = (pc + info.length) & MASK64
             steps += 1
             if steps > WALK_LIMIT:
                 raise DecodeError(f"point 0x{point:x} not reached")
 
+        if self.data_bit_index != len(self.data_bits) \
+                or self.data_address_index != len(self.data_addresses):
+            raise DecodeError(f"{len(self.data_bits) - self.data_bit_index} data map bits and "
+                              f"{len(self.data_addresses) - self.data_address_index} DADDRs "
+                              f"left at 0x{point:x}")
         self.pc = pc
         self.bits = []
         self.targets = []
         self.jcount = 0
+        self._clear_data()
 
     def _drain(self):
         """Walk as far as the bits and targets held at the end of a cut image reach.
@@ -299,12 +377,14 @@ class Decoder:
         except DecodeError:
             pass
         del out[self.kept:]
+        self.addresses[-1] = [item for item in self.addresses[-1] if item[0] < self.kept]
 
     def _barrier(self, resolve_point):
         if self.pc is None:
             self.bits = []
             self.targets = []
             self.jcount = 0
+            self._clear_data()
             return True
         try:
             self._walk(resolve_point)
@@ -318,7 +398,7 @@ class Decoder:
         header = data[pos]
         packet_type = header & 0xF
 
-        if packet_type in (MAP, PMAP, ADDR, JTC, JCOUNT) and self.pc is None:
+        if packet_type in (MAP, PMAP, ADDR, JTC, JCOUNT, DMAP, DPMAP, DADDR) and self.pc is None:
             return
         if packet_type == MAP:
             value = header >> 4 | int.from_bytes(data[pos + 1:pos + length], "little") << 4
@@ -337,10 +417,22 @@ class Decoder:
         elif packet_type == JCOUNT:
             count = header >> 4 if header >> 4 else data[pos + 1] | data[pos + 2] << 8
             self.jcount += count
+        elif packet_type == DMAP:
+            value = header >> 4 | int.from_bytes(data[pos + 1:pos + length], "little") << 4
+            self.data_bits.extend((value >> index) & 1 for index in range(DATA_MAP_BITS))
+        elif packet_type == DPMAP:
+            count = data[pos + 1] & 31
+            value = (header >> 4 | (data[pos + 1] >> 5) << 4
+                     | int.from_bytes(data[pos + 2:pos + length], "little") << 7)
+            self.data_bits.extend((value >> index) & 1 for index in range(count))
+        elif packet_type == DADDR:
+            self.data_addresses.append((length - 1,
+                                        int.from_bytes(data[pos + 1:pos + length], "little")))
         elif packet_type == SYNC:
-            sync_config = config_module.from_code(data[pos + 1] | data[pos + 2] << 8)
+            sync_config, fields = contents_config(data, pos + 1)
             size = sync_config.address_bytes
-            address = int.from_bytes(data[pos + 4:pos + 4 + size], "little")
+            where = pos + 2 + fields
+            address = int.from_bytes(data[where:where + size], "little")
             address = canonical(sign_extend(address, 8 * size), sync_config.va)
             if header >> 4 == RESTART:
                 self._gap("restart")
@@ -427,8 +519,13 @@ def decode(image, data, entries=None, wrapped=False, full=False):
 
 
 # COMMIT LOG CHECK
-def check_segments(segments, log_pcs, allow_empty=False):
-    """Every segment must be a contiguous run of the log, in log order."""
+def check_segments(segments, log_pcs, allow_empty=False, addresses=None, log_addresses=None):
+    """Every segment must be a contiguous run of the log, in log order.
+
+    With addresses (the decoder's, one list per segment) every decoded data
+    address must equal the log's address of that instruction, both taken as
+    low VA bits sign-extended.
+    """
     position = 0
     checked = 0
     for number, segment in enumerate(segments):
@@ -437,6 +534,16 @@ def check_segments(segments, log_pcs, allow_empty=False):
         start = _find_run(log_pcs, segment, position)
         if start is None:
             return False, checked, _mismatch(number, segment, log_pcs, position)
+        if addresses is not None:
+            for index, address, va in addresses[number]:
+                logged = log_addresses[start + index]
+                if logged is None or canonical(logged, va) != address:
+                    expected = "no address" if logged is None else \
+                        f"0x{canonical(logged, va):x}"
+                    return False, checked + index, (
+                        f"segment {number}: decoded data address 0x{address:x} for the "
+                        f"instruction at 0x{segment[index]:x} (log line {start + index + 1}), "
+                        f"where the log has {expected}")
         position = start + len(segment)
         checked += len(segment)
     if checked == 0 and not allow_empty:

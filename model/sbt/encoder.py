@@ -5,8 +5,8 @@ from . import isa
 from .config import (ACTION_START, ACTION_STOP, ACTION_TRIGGER, RANGE_EXCLUDE, RANGE_INCLUDE,
                      RANGE_SINGLE, Config)
 from .isa import MASK64, sign_extend
-from .records import (GROUP_INSTRUCTIONS, GROUP_RECORDS, GROUP_UNINFERABLE, canonical_groups,
-                      uninferable)
+from .records import (GROUP_INSTRUCTIONS, GROUP_MEMORY, GROUP_RECORDS, GROUP_UNINFERABLE,
+                      canonical_groups, uninferable)
 
 # PACKET TYPES
 PAD = 0x0
@@ -19,7 +19,13 @@ TRAP = 0x6
 OVF = 0x7
 STOP = 0x8
 JCOUNT = 0x9
-PACKET_NAMES = ("PAD", "MAP", "PMAP", "ADDR", "JTC", "SYNC", "TRAP", "OVF", "STOP", "JCOUNT")
+DMAP = 0xA
+DPMAP = 0xB
+DADDR = 0xC
+PACKET_NAMES = ("PAD", "MAP", "PMAP", "ADDR", "JTC", "SYNC", "TRAP", "OVF", "STOP", "JCOUNT",
+                "DMAP", "DPMAP", "DADDR")
+DATA_TYPES = (DMAP, DPMAP, DADDR)
+BARRIER_TYPES = (SYNC, TRAP, STOP, OVF)
 
 # SYNC REASONS
 ENABLE = 1
@@ -34,6 +40,12 @@ FRAME_BYTES = 16
 PERIODIC_LAG = 3
 JCOUNT_SYNC_LIMIT = 0xFF00
 SHORT_JCOUNT_MAX = 15
+
+# DATA TRACE
+DATA_MAP_BITS = 28
+DATA_INDEX_SHIFT = 1  # entry (P >> DATA_INDEX_SHIFT) mod T
+STRIDE_MIN = -(1 << 15)
+STRIDE_MAX = (1 << 15) - 1
 
 
 class ModelError(Exception):
@@ -58,11 +70,31 @@ class Stamp(NamedTuple):
 class Stream:
     """One hart's byte stream from enable or from a core-domain restart."""
 
-    def __init__(self):
+    def __init__(self, config=None):
         self.data = bytearray()
         self.packets = []
         self.stamps = []
         self.entries = set()  # frame numbers that begin with an aligned SYNC
+        self.config = config
+        self.data_trace = config is not None and config.data_mode != 0
+        self._intervals = None
+
+    def intervals(self):
+        """(low, high, packets) of every run of packets between barriers and PAD runs."""
+        if self._intervals is None or self._intervals[0] != len(self.packets):
+            found = []
+            run = []
+            for packet in self.packets:
+                if packet.type in BARRIER_TYPES or packet.type == PAD:
+                    if run:
+                        found.append((run[0].offset, packet.offset, run))
+                    run = []
+                else:
+                    run.append(packet)
+            if run:
+                found.append((run[0].offset, len(self.data), run))
+            self._intervals = (len(self.packets), found)
+        return self._intervals[1]
 
     def packet_at(self, offset):
         low = 0
@@ -123,6 +155,32 @@ def jcount_packet(count):
     return bytes([JCOUNT]) + count.to_bytes(2, "little")
 
 
+def dmap_packet(bits):
+    return bytes([DMAP | (bits & 0xF) << 4]) + (bits >> 4).to_bytes(3, "little")
+
+
+def dpmap_packet(bits, count):
+    return (bytes([DPMAP | (bits & 0xF) << 4, count | ((bits >> 4) & 7) << 5])
+            + (bits >> 7).to_bytes(count // 8, "little"))
+
+
+def data_address_packet(address, reference, va):
+    delta = sign_extend((address - reference) & ((1 << va) - 1), va)
+    length = trimmed_length(delta)
+    return bytes([DADDR | (length - 1) << 5]) + (delta & ((1 << 8 * length) - 1)).to_bytes(
+        length, "little")
+
+
+def data_index(place, size):
+    return (place >> DATA_INDEX_SHIFT) % size
+
+
+def data_stride(address, last, va):
+    """Stride kept for an entry whose last address was last, 0 when out of range."""
+    difference = sign_extend((address - last) & ((1 << va) - 1), va)
+    return difference if STRIDE_MIN <= difference <= STRIDE_MAX else 0
+
+
 def address_packet(packet_type, target, reference, va):
     form, length, payload = compress(target, reference, va)
     return bytes([packet_type | form << 4 | (length - 1) << 5]) + payload.to_bytes(length, "little")
@@ -134,7 +192,9 @@ class Encoder:
         self.va = config.va
         self.address_bytes = config.address_bytes
         self.config_code = config.code.to_bytes(2, "little")
-        self.epochs = [Stream()]
+        if config.data_code is not None:
+            self.config_code += bytes([config.data_code])
+        self.epochs = [Stream(config)]
         self.stream = self.epochs[0]
         self.enabled = False
         self.pending_restart = False
@@ -153,6 +213,7 @@ class Encoder:
         self.cache = [None] * self.config.jtc
         self.cache_next = 0
         self.reference = 0
+        self._clear_data()
         self.counter = 0
         self.admitted = 0
         self.periodic_due = None
@@ -235,6 +296,11 @@ class Encoder:
         stream.data += body
         self.counter += 1
 
+    def _put_data(self, packet_type, body):
+        stream = self.stream
+        stream.packets.append(Packet(len(stream.data), len(body), packet_type, self.cycle))
+        stream.data += body
+
     def _pad(self):
         stream = self.stream
         gap = -len(stream.data) % FRAME_BYTES
@@ -250,6 +316,10 @@ class Encoder:
                 + (self.timebase & MASK64).to_bytes(8, "little"))
 
     def _prefix(self):
+        """Packets ahead of a barrier. The barrier then clears the stride table."""
+        if self.data_count:
+            self._put_data(DPMAP, dpmap_packet(self.data_bits, self.data_count))
+        self._clear_data()
         if self.map_count:
             self._put(PMAP, pmap_packet(self.map_bits, self.map_count))
             self.map_bits = 0
@@ -257,6 +327,12 @@ class Encoder:
         if self.jcount:
             self._put(JCOUNT, jcount_packet(self.jcount))
             self.jcount = 0
+
+    def _clear_data(self):
+        self.data_bits = 0
+        self.data_count = 0
+        self.data_entries = [None] * self.config.data_table  # (last, stride) or None
+        self.data_previous = 0
 
     def _clear_predictors(self):
         self.ras.clear()
@@ -273,7 +349,8 @@ class Encoder:
             self.stream.entries.add(len(self.stream.data) // FRAME_BYTES)
         offset = len(self.stream.data)
         self._put(SYNC, bytes([SYNC | reason << 4]) + self._contents(start, priv, context))
-        self.stream.stamps.append(Stamp(offset + 8 + self.address_bytes, self.cycle, self.timebase))
+        self.stream.stamps.append(Stamp(offset + 6 + len(self.config_code) + self.address_bytes,
+                                        self.cycle, self.timebase))
         if aligned:
             self.counter = 0
             self.periodic_due = None
@@ -292,7 +369,8 @@ class Encoder:
         self._put(TRAP, bytes([TRAP | form << 4 | (length - 1) << 5, cause & 0x7F])
                   + payload.to_bytes(length, "little") + self._contents(handler, priv, context))
         self.stream.stamps.append(
-            Stamp(offset + 9 + length + self.address_bytes, self.cycle, self.timebase))
+            Stamp(offset + 7 + len(self.config_code) + length + self.address_bytes, self.cycle,
+                  self.timebase))
         self.reference = handler
         self._clear_predictors()
         self.context = context
@@ -335,6 +413,37 @@ class Encoder:
                 return
             self._bit(0)
         self._target(target, False)
+
+    # DATA ITEMS
+    def _items(self, record):
+        if not self.config.data_mode:
+            return
+        for item in record.memory:
+            if self.config.traces(item.store):
+                self.counter += 1
+                self._item((record.start + item.offset) & MASK64, canonical(item.address, self.va))
+
+    def _item(self, place, address):
+        va = self.va
+        entries = self.data_entries
+        if not entries:
+            self._put_data(DADDR, data_address_packet(address, self.data_previous, va))
+            self.data_previous = address
+            return
+        index = data_index(place, len(entries))
+        entry = entries[index]
+        hit = entry is not None and (entry[0] + entry[1] - address) & ((1 << va) - 1) == 0
+        self.data_bits |= hit << self.data_count
+        self.data_count += 1
+        if self.data_count == DATA_MAP_BITS:
+            self._put_data(DMAP, dmap_packet(self.data_bits))
+            self.data_bits = 0
+            self.data_count = 0
+        if not hit:
+            reference = entry[0] if entry else self.data_previous
+            self._put_data(DADDR, data_address_packet(address, reference, va))
+        entries[index] = (address, data_stride(address, entry[0], va) if entry else 0)
+        self.data_previous = address
 
     def _push(self, address):
         if self.config.ras:
@@ -443,6 +552,7 @@ class Encoder:
             raise ModelError(f"record kind {kind} at cycle {self.cycle}")
         self.last_next = following
         self.context = record.context
+        self._items(record)
 
     def clone(self):
         """Copy of the state with a fresh, empty stream."""
@@ -452,7 +562,8 @@ class Encoder:
         other.cache = list(self.cache)
         other.inside = list(self.inside)
         other.triggers = list(self.triggers)
-        other.stream = Stream()
+        other.data_entries = list(self.data_entries)
+        other.stream = Stream(self.config)
         other.epochs = [other.stream]
         return other
 
@@ -513,7 +624,7 @@ class Encoder:
 
     def restart(self, cycle=0):
         self.cycle = cycle
-        self.stream = Stream()
+        self.stream = Stream(self.config)
         self.epochs.append(self.stream)
         self._clear()
         self.enabled = False
@@ -549,6 +660,8 @@ def check_group(records, cycle):
         raise ModelError(f"cycle {cycle}: more than {GROUP_INSTRUCTIONS} instructions")
     if sum(1 for record in records if uninferable(record.kind)) > GROUP_UNINFERABLE:
         raise ModelError(f"cycle {cycle}: more than {GROUP_UNINFERABLE} uninferable records")
+    if sum(len(record.memory) for record in records) > GROUP_MEMORY:
+        raise ModelError(f"cycle {cycle}: more than {GROUP_MEMORY} memory records")
     for record in records:
         if record.kind == isa.KIND_TRAP:
             if record.count or record.size:

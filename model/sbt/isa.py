@@ -28,12 +28,26 @@ KIND_NAMES = ("none", "branch", "jump", "call", "ijump", "icall", "return", "swa
 
 LINK_REGISTERS = (1, 5)
 
+# MEMORY ACCESS KINDS
+NOT_MEMORY = -1
+LOAD = 0
+STORE = 1
+OPCODE_LOAD = 0x03
+OPCODE_LOAD_FP = 0x07
+OPCODE_STORE = 0x23
+OPCODE_STORE_FP = 0x27
+OPCODE_AMO = 0x2F
+FUNCT5_LR = 0x02
+COMPRESSED_LOADS = {(0, 1), (0, 2), (0, 3), (2, 1), (2, 2), (2, 3)}  # (quadrant, funct3)
+COMPRESSED_STORES = {(0, 5), (0, 6), (0, 7), (2, 5), (2, 6), (2, 7)}
+
 
 class Instruction(NamedTuple):
     length: int
     cls: int
     kind: int  # record kind when the instruction ends a block
     offset: int  # branch or JAL offset, 0 otherwise
+    memory: int = NOT_MEMORY  # LOAD or STORE for a memory instruction
 
 
 def sign_extend(value, bits):
@@ -55,6 +69,32 @@ def jalr_kind(rd, rs1):
     if rs1_link:
         return KIND_RETURN
     return KIND_IJUMP
+
+
+def memory_kind(word):
+    """LOAD, STORE or NOT_MEMORY for a 16-bit or 32-bit instruction word.
+
+    Vector loads and stores share the floating-point opcodes. LR is a load,
+    and SC and every AMO count as stores.
+    """
+    if word & 3 != 3:
+        key = (word & 3, (word >> 13) & 7)
+        if key in COMPRESSED_LOADS:
+            return LOAD
+        if key in COMPRESSED_STORES:
+            return STORE
+        return NOT_MEMORY
+    opcode = word & 0x7F
+    funct3 = (word >> 12) & 7
+    if opcode == OPCODE_LOAD and funct3 != 7:
+        return LOAD
+    if opcode == OPCODE_STORE and funct3 <= 3:
+        return STORE
+    if opcode in (OPCODE_LOAD_FP, OPCODE_STORE_FP):
+        return LOAD if opcode == OPCODE_LOAD_FP else STORE
+    if opcode == OPCODE_AMO and funct3 in (2, 3):
+        return LOAD if word >> 27 == FUNCT5_LR else STORE
+    return NOT_MEMORY
 
 
 def _decode32(word):
@@ -82,7 +122,7 @@ def _decode32(word):
         return Instruction(4, ECALL, KIND_NONE, 0)
     if word == 0x00100073:
         return Instruction(4, EBREAK, KIND_NONE, 0)
-    return Instruction(4, SEQ, KIND_NONE, 0)
+    return Instruction(4, SEQ, KIND_NONE, 0, memory_kind(word))
 
 
 def _decode16(half):
@@ -113,7 +153,7 @@ def _decode16(half):
                 return Instruction(2, EBREAK, KIND_NONE, 0)
             if (half >> 12) & 1 == 1:
                 return Instruction(2, JALR, jalr_kind(1, rs1), 0)
-    return Instruction(2, SEQ, KIND_NONE, 0)
+    return Instruction(2, SEQ, KIND_NONE, 0, memory_kind(half))
 
 
 _cache = {}

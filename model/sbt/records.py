@@ -7,14 +7,22 @@ from .isa import KIND_BRANCH, KIND_NONE, KIND_TRAP, MASK64
 GROUP_RECORDS = 4
 GROUP_INSTRUCTIONS = 8
 GROUP_UNINFERABLE = 2
+GROUP_MEMORY = 4
 CAUSE_BREAKPOINT = 3
 CAUSE_ECALL_BASE = 8
 
-COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-fA-F]+)\s+\(0x([0-9a-fA-F]+)\)")
+COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-fA-F]+)\s+\(0x([0-9a-fA-F]+)\)(.*)")
+INTEGER_WRITE = re.compile(r"x(\d+)$")
 
 
 class FormatError(Exception):
     pass
+
+
+class Memory(NamedTuple):
+    offset: int  # bytes from the block's start
+    store: int
+    address: int
 
 
 class Record(NamedTuple):
@@ -27,6 +35,7 @@ class Record(NamedTuple):
     priv: int
     context: int
     cause: int
+    memory: tuple = ()
 
 
 class Group(NamedTuple):
@@ -61,23 +70,67 @@ def parse_record(fields, where):
     return record
 
 
+def format_memory(item, block=None):
+    lane = "" if block is None else f"{block} "
+    return f"M {lane}{item.offset} {item.store} {item.address:016x}"
+
+
+def parse_memory(fields, where, grouped):
+    if len(fields) != (5 if grouped else 4) or fields[0] != "M":
+        raise FormatError(f"{where}: expected M, {'block, ' if grouped else ''}"
+                          "offset, store and address")
+    try:
+        values = [int(text) for text in fields[1:-1]] + [int(fields[-1], 16)]
+    except ValueError as error:
+        raise FormatError(f"{where}: {error}") from None
+    item = Memory(*values[-3:])
+    if item.store not in (0, 1) or not 0 <= item.offset < 1 << 5 or item.address > MASK64:
+        raise FormatError(f"{where}: field out of range")
+    return (values[0] if grouped else None), item
+
+
+def _attach(record, items, where):
+    if record.kind == KIND_TRAP and items:
+        raise FormatError(f"{where}: memory record on a trap record")
+    if any(item.offset >= record.size for item in items):
+        raise FormatError(f"{where}: memory record outside its block")
+    return record._replace(memory=tuple(items)) if items else record
+
+
 def read_retire(path):
     records = []
+    items = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
-            if fields:
-                records.append(parse_record(fields, f"{path}:{number}"))
+            where = f"{path}:{number}"
+            if not fields:
+                continue
+            if fields[0] == "M":
+                if not records:
+                    raise FormatError(f"{where}: memory record before the first R line")
+                items.append(parse_memory(fields, where, False)[1])
+                continue
+            if items:
+                records[-1] = _attach(records[-1], items, where)
+                items = []
+            records.append(parse_record(fields, where))
+    if items:
+        records[-1] = _attach(records[-1], items, path)
     return records
 
 
 def write_retire(records, handle):
     for record in records:
         handle.write(format_record(record) + "\n")
+        for item in record.memory:
+            handle.write(format_memory(item) + "\n")
 
 
 def read_groups(path):
+    """Groups of a group log. Memory records follow the R lines of their group."""
     groups = []
+    lanes = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -88,21 +141,41 @@ def read_groups(path):
                 if len(fields) != 3:
                     raise FormatError(f"{where}: expected G <cycle> <timebase>")
                 groups.append(Group(int(fields[1]), int(fields[2], 16), []))
+                lanes.append([])
             elif not groups:
                 raise FormatError(f"{where}: record before the first G line")
+            elif fields[0] == "M":
+                block, item = parse_memory(fields, where, True)
+                previous = lanes[-1][-1][0] if lanes[-1] else 0
+                if not previous <= block < len(groups[-1].records):
+                    raise FormatError(f"{where}: memory record names block {block}, out of "
+                                      "order or beyond the group's records")
+                lanes[-1].append((block, item))
+            elif lanes[-1]:
+                raise FormatError(f"{where}: R line after the group's memory records")
             else:
                 groups[-1].records.append(parse_record(fields, where))
-    for group in groups:
+    for group, memory in zip(groups, lanes):
         if not 1 <= len(group.records) <= GROUP_RECORDS:
             raise FormatError(f"{path}: group at cycle {group.cycle} holds "
                               f"{len(group.records)} records")
+        if len(memory) > GROUP_MEMORY:
+            raise FormatError(f"{path}: group at cycle {group.cycle} holds {len(memory)} "
+                              "memory records")
+        for block, record in enumerate(group.records):
+            items = [item for lane, item in memory if lane == block]
+            group.records[block] = _attach(record, items, f"{path}: group at cycle {group.cycle}")
     return groups
 
 
 def write_groups(groups, handle):
     for group in groups:
         handle.write(f"G {group.cycle} {group.timebase:x}\n")
-        write_retire(group.records, handle)
+        for record in group.records:
+            handle.write(format_record(record) + "\n")
+        for block, record in enumerate(group.records):
+            for item in record.memory:
+                handle.write(format_memory(item, block) + "\n")
 
 
 DECISION_CODES = "ADNOSREXW"
@@ -184,18 +257,65 @@ def read_commits(path):
     return entries
 
 
-def retire_records(entries, image=None):
+def read_commit_log(path):
+    """Entries as read_commits, and the effective address of every memory instruction.
+
+    The address is the first mem field of the line, which for a vector access
+    is its first element. A line without one (a vector access with no active
+    element) takes the base register's last logged value. Other lines get None,
+    and a log without any mem field gives None for the whole list.
+    """
+    entries = []
+    addresses = []
+    registers = {}
+    logged = False
+    missing = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            match = COMMIT_LINE.match(line)
+            if not match:
+                continue
+            pc = int(match.group(2), 16)
+            word = int(match.group(3), 16)
+            fields = match.group(4).split()
+            address = None
+            if isa.memory_kind(word) != isa.NOT_MEMORY:
+                if "mem" in fields[:-1]:
+                    address = int(fields[fields.index("mem") + 1], 16)
+                    logged = True
+                elif word & 3 == 3:
+                    address = registers.get((word >> 15) & 31)
+                if address is None:
+                    missing = missing or f"{path}:{number}: no address for the memory " \
+                        f"instruction at 0x{pc:x}"
+
+            # The base register is read before the line's own writes.
+            for index, field in enumerate(fields[:-1]):
+                written = INTEGER_WRITE.match(field)
+                if written:
+                    registers[int(written.group(1))] = int(fields[index + 1], 16)
+            entries.append((int(match.group(1)), pc, word))
+            addresses.append(address)
+    if missing and logged:
+        raise FormatError(missing)
+    return entries, addresses if logged else None
+
+
+def retire_records(entries, image=None, addresses=None):
     """Cut a commit log into retire records.
 
     A trap is seen as a printed pc other than the expected next pc. Without an
     image it is taken to be an ecall, and a trap right after a branch is taken
-    to follow the not-taken path.
+    to follow the not-taken path. With addresses every memory instruction
+    gets a memory record, and a block ends at its fourth one, because the core
+    presents at most four memory records a cycle.
     """
     records = []
     count = 0
     size = 0
     start = 0
     priv = 0
+    memory = []
     total = len(entries)
 
     for index, (line_priv, pc, word) in enumerate(entries):
@@ -203,6 +323,8 @@ def retire_records(entries, image=None):
         if count == 0:
             start = pc
             priv = line_priv
+        if addresses is not None and info.memory != isa.NOT_MEMORY:
+            memory.append(Memory(size, info.memory, addresses[index]))
         count += 1
         size += info.length
 
@@ -243,10 +365,12 @@ def retire_records(entries, image=None):
             epc = fall
 
         if kind != KIND_NONE or count == GROUP_INSTRUCTIONS or epc is not None \
-                or following is None:
-            records.append(Record(start, count, size, kind, taken, target, priv, 0, 0))
+                or following is None or len(memory) == GROUP_MEMORY:
+            records.append(Record(start, count, size, kind, taken, target, priv, 0, 0,
+                                  tuple(memory)))
             count = 0
             size = 0
+            memory = []
 
         if epc is not None:
             cause = CAUSE_ECALL_BASE + line_priv
@@ -265,23 +389,27 @@ def _trap_word(image, pc):
 
 
 def canonical_groups(records):
-    """Greedy grouping: 4 records, 8 instructions, 2 uninferable records."""
+    """Greedy grouping: 4 records, 8 instructions, 2 uninferable and 4 memory records."""
     groups = []
     current = []
     instructions = 0
     uninferable_count = 0
+    memory_count = 0
     for record in records:
         extra = 1 if uninferable(record.kind) else 0
         if current and (len(current) == GROUP_RECORDS
                         or instructions + record.count > GROUP_INSTRUCTIONS
-                        or uninferable_count + extra > GROUP_UNINFERABLE):
+                        or uninferable_count + extra > GROUP_UNINFERABLE
+                        or memory_count + len(record.memory) > GROUP_MEMORY):
             groups.append(current)
             current = []
             instructions = 0
             uninferable_count = 0
+            memory_count = 0
         current.append(record)
         instructions += record.count
         uninferable_count += extra
+        memory_count += len(record.memory)
     if current:
         groups.append(current)
     return groups

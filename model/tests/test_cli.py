@@ -121,7 +121,8 @@ def test_stats(synthetic, cfg):
                  synthetic["syscall"].commits_path)
     assert result.returncode == 0
     lines = result.stdout.decode().splitlines()
-    assert lines[1].split()[0] == "calls" and lines[-1].startswith("geometric mean")
+    assert lines[1].split()[0] == "calls" and lines[3].startswith("geometric mean")
+    assert lines[5].startswith("data trace") and lines[7].split()[:2] == ["calls", "0"]
 
 
 def test_bad_config_refused(synthetic, tmp_path):

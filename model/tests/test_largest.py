@@ -7,6 +7,8 @@ RECORD_BYTES = 46
 TRAP_RECORD_BYTES = 41
 MARKER_PACKETS = 3
 MARKER_BYTES = 17
+DATA_MARKER_PACKETS = 4
+DATA_MARKER_BYTES = 22
 
 
 def test_largest_record():
@@ -36,3 +38,15 @@ def test_largest_group(capsys):
               f"({', '.join(top_padded.padded_group)})")
     assert top_packets.packets <= GROUP_PACKETS
     assert top_bytes.bytes <= GROUP_BYTES
+
+
+def test_largest_marker_group_with_data_trace():
+    packets, size = bounds.largest_marker(True)
+    assert (packets, size) == (DATA_MARKER_PACKETS, DATA_MARKER_BYTES)
+
+
+def test_largest_group_with_data_trace_at_a_short_map():
+    # The whole search takes minutes. BMAP 2 holds the most packets.
+    result = bounds.largest_group(2, True)
+    assert result.packets == 18 and result.bytes == 174
+    assert result.packets_group[1:] == ("branch+context+1 loads",) * 3 + ("ijump+context+1 loads",)
