@@ -745,3 +745,163 @@ negative setup and hold slack at each corner, the worst slack of each gray
 bus's maximum delay check, the clock insertion (minimum and maximum at
 each corner), cells, macros, area, utilization, the DRC count, run time
 and peak memory. The report fails on a missing unit, report or section.
+
+Data unit
+---------
+
+The data unit (``sbt_enc_data``) is a layout unit of its own between the
+front end and the back end. It holds the data queue (``sbt_dq``) and the
+data compressor (``sbt_dcmp``). The front end writes one entry for each
+traced item, or one count entry for a group with barriers and no item. The
+compressor turns each entry into data packets and tokens for the back
+end's output queue, one token for every barrier that the entry counts.
+The VA width and the table size are sampled when ``hart_enable`` rises,
+as in the back end, because the register file may take new values while
+the unit still drains entries written under the old ones.
+
+Ports
+~~~~~
+
+Every output leaves a flop. Every input reaches a flop through at most a
+clear gate or a small adder.
+
+================  =====  ====  ================================================
+port              width  dir   meaning
+================  =====  ====  ================================================
+``cfg_hart``      29     in    hart configuration, only VA is read
+``cfg_data``      7      in    HART_DCFG bits 6:0, only TABLE is read
+``hart_enable``   1      in    configuration is sampled on its rising edge
+``fabric_reset``  1      in    discards the queue, the pipeline and the table
+``dq_push``       3      in    entries written this cycle, 0 to 4
+``dq_data``       300    in    four entries of ``SBT_DE_W`` bits, first low
+``dq_take``       3      out   entries read a cycle earlier (credit return)
+``dp_push``       3      out   output entries pushed this cycle, 0 to 4
+``dp_data``       308    out   four entries of ``SBT_DP_W`` bits, first low
+``dp_take``       3      in    output entries taken by the former
+``data_idle``     1      out   registered, see Idle rule
+================  =====  ====  ================================================
+
+Entry layouts
+~~~~~~~~~~~~~
+
+A data-queue entry is 75 bits and is stored as two 64-bit words. BEFORE is
+nonzero only ahead of an item, and AFTER only on the group's last entry.
+
+=========  =====  ============================================================
+field      bits   meaning
+=========  =====  ============================================================
+ADDR       64     effective address as presented, canonicalized here
+INDEX      4      ((block start + offset) >> 1) mod 16
+ITEM       1      the entry holds an item (clear in a count entry)
+BEFORE     3      barriers of the group ahead of the item
+AFTER      3      barriers of the group behind its last item
+=========  =====  ============================================================
+
+An output entry is 77 bits. A token has LEN 0 and TOKEN set. Packet bytes
+beyond LEN are zero.
+
+=========  =====  ============================================================
+field      bits   meaning
+=========  =====  ============================================================
+DATA       72     packet bytes, byte 0 in bits 7:0
+LEN        4      1 to 9 for DMAP, DPMAP or DADDR, 0 for a token
+TOKEN      1      the entry closes an interval of the data sub-stream
+=========  =====  ============================================================
+
+Data queue
+~~~~~~~~~~
+
+The queue has four banks of 16 rows, and each bank is a pair of
+``fakeregfile_64x64`` macros behind ``sbt_ram_rf``. Entry k of a push goes
+to bank (write pointer + k) mod 4, so a group lands in one row of each
+bank. The push is registered before the macro write, as in the barrier
+queue.
+
+Each bank reads ahead into a buffer of three entries in flops. A read is
+issued from registered counts only, so the compressor's take reaches flops
+and never a macro pin. Three entries cover the read in flight at one take
+a cycle. The compressor sees a window of the four oldest entries, one from
+each bank, and takes 0 to 4 of them in order.
+
+Compressor pipeline
+~~~~~~~~~~~~~~~~~~~
+
+A read set holds barriers only at its ends. The compressor stops a read
+before an entry whose BEFORE is nonzero, unless that entry is first, and
+after an entry whose AFTER is nonzero. It reads only while fewer than 8
+read sets are between stage 1 and the packet stage.
+
+=====  ===========================================================================
+stage  work
+=====  ===========================================================================
+s0     window from the bank buffers, take count, read-set credit
+s1     canonical addresses, table index, reference address and stride source,
+       valid bits, last addresses and the previous item updated in order
+s2     low 32 bits of A - R
+s3     high 32 bits with the carry, canonical from bit VA-1
+s4     stride fit, hit compare, strides written, sign-run trim
+s5     read-set buffer (8 sets), packet stage, then ``dp_push`` and ``dp_data``
+=====  ===========================================================================
+
+The valid bits and last addresses are updated at s1 as each read set
+passes, because they need no arithmetic. Every item therefore finds its
+reference address there, from an earlier item of the same read or from the
+table, and the only loop is the table write itself. A barrier that opens a
+read set hides the table from its items, and one that closes a set clears
+the table behind it.
+
+The stride needs the delta, so it is compared and written at s4. An item
+whose entry was last written by an earlier item of the same read takes
+that item's new stride from the same stage. Otherwise every older read set
+has already written its stride by the time the item reaches s4. A hit is
+``valid and fits and delta[15:0] == stride``, where fits means bits 63:15
+of the canonical delta are one sign run. This equals the hit rule of the
+packet format because a stride always fits in 16 bits. The trim is the
+shared ``sbt_trim`` of the address compressor.
+
+The packet stage sends a read set in phases: the barriers before its
+first item (a DPMAP when the data map holds bits, then one token each), its
+items, and the barriers behind its last item. It sends up to four entries a
+cycle and only while at least four output credits are free. Items go in
+order while their entries fit, so a read set of four items that produces
+at most four entries takes one cycle. A set with barriers takes one cycle
+more for each barrier run, and up to two more when its items need more
+than four entries.
+
+The first output entry leaves on ``dp_push`` 10 cycles at the earliest after its entry is
+presented on ``dq_push``: 2 cycles to the macro write, 2 to the bank
+buffer, then s0 to s5 and the output register.
+
+Idle rule
+~~~~~~~~~
+
+``data_idle`` is registered. It falls the cycle after a cycle with a
+nonzero ``dq_push`` and stays low while the queue, its bank buffers, the
+pipeline or the read-set buffer holds anything, while the data map holds
+bits, and while any output credit is out. Note that the data map empties
+only at a barrier, so a hart's data unit is idle only after its last
+interval was closed.
+
+Fabric reset
+~~~~~~~~~~~~
+
+The clear is applied in the reset cycle and the one after it, so neither
+``dq_take`` nor ``dp_push`` carries anything from before the reset. A queue
+write in the second cycle is kept. The output credits return to 16 and a
+``dp_take`` in either cycle is ignored.
+
+Verification
+~~~~~~~~~~~~
+
+``make unit-data`` runs seeds 1, 2 and 3. The bench holds its own
+item-by-item model written from the packet format and checks every output
+entry in order (bytes within LEN, LEN and TOKEN). It covers VA 39, 48, 57
+and 64, table sizes 0, 4, 8 and 16, random barrier counts (count entries
+and back-to-back barriers included), random ``dp_take`` back-pressure and a
+fabric reset in mid-traffic followed by a push in the first cycle after
+it. Directed cases cover four accesses of one instruction in one read, a
+strided loop with a barrier between two accesses, back-to-back reads on
+one entry, strides at +32767, -32768, +32768 and -32769, and Sv39
+addresses in the upper half. The checker ``sbt_data_sva`` is bound to the
+unit and checks push and take counts, queue fill, output credits, tokens
+against counted barriers, and quiet outputs after a fabric reset.

@@ -48,33 +48,6 @@ module sbt_addr (
 
   `include "sbt_canonical.vh"
 
-  // Whole-byte trim, after Posit Decoder analysis, sections 2(2) and 2(3).
-  // The value is inverted on its sign, the sign position is shifted out,
-  // and the leading zero run is counted in bytes, which is all the length
-  // needs.
-  function [SBT_BE_ALEN_W-1:0] trim_length;
-    input [SBT_ADDR_W-1:0] value;
-    reg [SBT_ADDR_W-1:0] run;
-    reg [SBT_BE_ADDR_BYTES-1:0] byte_zero;
-    integer b;
-    begin
-      run = {value[SBT_ADDR_W-2:0], 1'b0} ^ {value[SBT_ADDR_W-1] ? {(SBT_ADDR_W - 1) {1'b1}} : {(SBT_ADDR_W - 1) {1'b0}}, 1'b0};
-      for (b = 0; b < SBT_BE_ADDR_BYTES; b = b + 1) begin
-        byte_zero[b] = ~|run[b*8+:8];
-      end
-      casez (byte_zero)
-        8'b0???????: trim_length = 4'd8;
-        8'b10??????: trim_length = 4'd7;
-        8'b110?????: trim_length = 4'd6;
-        8'b1110????: trim_length = 4'd5;
-        8'b11110???: trim_length = 4'd4;
-        8'b111110??: trim_length = 4'd3;
-        8'b1111110?: trim_length = 4'd2;
-        default: trim_length = 4'd1;
-      endcase
-    end
-  endfunction
-
   // One of the four addresses a pass can reference
   function [SBT_ADDR_W-1:0] source_value;
     input [1:0] source;
@@ -202,8 +175,16 @@ module sbt_addr (
       end
 
       // Trim and pick the form
-      assign sbt_addr_delta_len_s4 = trim_length(sbt_addr_delta_s4);
-      assign sbt_addr_xor_len_s4 = trim_length(sbt_addr_xor_s4);
+      sbt_trim u_delta_trim (
+          .value (sbt_addr_delta_s4),
+          .length(sbt_addr_delta_len_s4)
+      );
+
+      sbt_trim u_xor_trim (
+          .value (sbt_addr_xor_s4),
+          .length(sbt_addr_xor_len_s4)
+      );
+
       assign sbt_addr_use_xor_s4 = sbt_addr_xor_len_s4 < sbt_addr_delta_len_s4;
 
       assign op_valid_s4[l] = sbt_addr_valid_s4;

@@ -4,7 +4,7 @@ JOBS ?= 2
 
 UNIT_ADDR_DIR := $(BUILD_DIR)/unit/addr
 UNIT_ADDR_SEEDS := 1 2 3
-UNIT_ADDR_SRC := dv/unit/addr/tb_sbt_addr.sv rtl/encoder/sbt_addr.v
+UNIT_ADDR_SRC := dv/unit/addr/tb_sbt_addr.sv rtl/encoder/sbt_trim.v rtl/encoder/sbt_addr.v
 
 .PHONY: unit-addr
 

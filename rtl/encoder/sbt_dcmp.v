@@ -1,0 +1,630 @@
+// Data compressor with a stride table, four items a cycle.
+
+module sbt_dcmp (
+    clk_core,
+    rst_core_n,
+    clear,
+    cfg_va_code,
+    cfg_table_code,
+    head_count,
+    head_data,
+    take,
+    dp_push,
+    dp_data,
+    dp_take,
+    idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
+  `include "sbt_de_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES = SBT_DQ_BANKS;
+  localparam HEAD_W = LANES * SBT_DE_W;
+  localparam OUT_W = SBT_DP_LANES * SBT_DP_W;
+  localparam SEL_W = 3;  // stride source, bit 2 set for an earlier lane of the read
+  localparam [SBT_DP_W-1:0] TOKEN_ENTRY = {1'b1, {SBT_DP_TOKEN{1'b0}}};
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire clear;
+  input wire [1:0] cfg_va_code;
+  input wire [1:0] cfg_table_code;
+  input wire [SBT_DQ_PUSH_W-1:0] head_count;
+  input wire [HEAD_W-1:0] head_data;
+  output reg [SBT_DQ_PUSH_W-1:0] take;
+  output reg [SBT_DP_PUSH_W-1:0] dp_push;
+  output reg [OUT_W-1:0] dp_data;
+  input wire [SBT_DP_PUSH_W-1:0] dp_take;
+  output wire idle;
+
+  `include "sbt_canonical.vh"
+
+  integer k;
+  integer j;
+  integer i;
+
+  // TABLE SIZE
+  wire sbt_dc_table_on = cfg_table_code != SBT_DC_TABLE_0;
+  reg [SBT_DT_IDX_W-1:0] sbt_dc_index_mask;
+
+  always @(*) begin
+    case (cfg_table_code)
+      SBT_DC_TABLE_4: sbt_dc_index_mask = 4'd3;
+      SBT_DC_TABLE_8: sbt_dc_index_mask = 4'd7;
+      SBT_DC_TABLE_16: sbt_dc_index_mask = 4'd15;
+      default: sbt_dc_index_mask = 4'd0;
+    endcase
+  end
+
+  // READ
+  // A read set holds barriers only at its ends: an entry with barriers
+  // before its item starts a set, and one with barriers behind it ends one.
+  reg [SBT_DC_GROUP_CNT_W-1:0] sbt_dc_groups_q;  // read sets from s1 to the packet stage
+  reg sbt_dc_pop_q;
+  reg sbt_dc_read_stop;
+  wire sbt_dc_room = sbt_dc_groups_q < SBT_DC_GROUPS;
+
+  always @(*) begin
+    take = {SBT_DQ_PUSH_W{1'b0}};
+    sbt_dc_read_stop = !sbt_dc_room;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (!sbt_dc_read_stop && k < head_count) begin
+        if (k > 0 && head_data[k*SBT_DE_W+SBT_DE_BEFORE+:SBT_DE_BAR_W] != 3'd0) begin
+          sbt_dc_read_stop = 1'b1;
+        end else begin
+          take = take + 1'b1;
+          sbt_dc_read_stop = head_data[k*SBT_DE_W+SBT_DE_AFTER+:SBT_DE_BAR_W] != 3'd0;
+        end
+      end
+    end
+  end
+
+  // STAGE 1
+  reg sbt_dc_valid_s1;
+  reg [LANES-1:0] sbt_dc_taken_s1;
+  reg [HEAD_W-1:0] sbt_dc_entry_s1;
+  reg [LANES-1:0] sbt_dc_item_s1;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s1;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s1;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_addr_s1;
+  reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s1;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_ref_s1;
+  reg [LANES-1:0] sbt_dc_hold_s1;  // the entry was valid before the item
+  reg [LANES*SEL_W-1:0] sbt_dc_sel_s1;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_valid_s1 <= 1'b0;
+      sbt_dc_taken_s1 <= {LANES{1'b0}};
+    end else if (clear) begin
+      sbt_dc_valid_s1 <= 1'b0;
+      sbt_dc_taken_s1 <= {LANES{1'b0}};
+    end else begin
+      sbt_dc_valid_s1 <= take != {SBT_DQ_PUSH_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        sbt_dc_taken_s1[k] <= k < take;
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    sbt_dc_entry_s1 <= head_data;
+  end
+
+  // Table state and the previous item, in program order at s1
+  reg [SBT_DT_ENTRIES-1:0] sbt_dc_live_q;
+  reg [SBT_ADDR_W-1:0] sbt_dc_last_q[0:SBT_DT_ENTRIES-1];
+  reg [SBT_ADDR_W-1:0] sbt_dc_prev_q;
+  reg [SBT_DT_ENTRIES-1:0] sbt_dc_live_next;
+  reg [SBT_ADDR_W-1:0] sbt_dc_last_next[0:SBT_DT_ENTRIES-1];
+  reg [SBT_ADDR_W-1:0] sbt_dc_prev_next;
+  reg [SBT_ADDR_W-1:0] sbt_dc_prev_lane;
+  reg sbt_dc_found;
+  reg [SBT_DT_IDX_W-1:0] sbt_dc_slot;
+
+  always @(*) begin
+    sbt_dc_before_s1 = sbt_dc_entry_s1[SBT_DE_BEFORE+:SBT_DE_BAR_W];
+    sbt_dc_after_s1  = {SBT_DE_BAR_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_item_s1[k] = sbt_dc_taken_s1[k] && sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_ITEM];
+      sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W] =
+          sbt_canonical(sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_ADDR+:SBT_ADDR_W], cfg_va_code);
+      sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] =
+          sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_INDEX+:SBT_DT_IDX_W] & sbt_dc_index_mask;
+      if (sbt_dc_taken_s1[k]) begin
+        sbt_dc_after_s1 = sbt_dc_after_s1 | sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_AFTER+:SBT_DE_BAR_W];
+      end
+    end
+  end
+
+  // Reference of each item
+  // An earlier item of the read with the same index wins over the table,
+  // and the table is read only when no barrier opens the read.
+  always @(*) begin
+    sbt_dc_prev_lane = sbt_dc_before_s1 != 3'd0 ? {SBT_ADDR_W{1'b0}} : sbt_dc_prev_q;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_slot = sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W];
+      sbt_dc_found = 1'b0;
+      sbt_dc_hold_s1[k] = sbt_dc_table_on && sbt_dc_before_s1 == 3'd0 && sbt_dc_live_q[sbt_dc_slot];
+      sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_last_q[sbt_dc_slot];
+      sbt_dc_sel_s1[k*SEL_W+:SEL_W] = 3'd0;
+      for (j = 0; j < k; j = j + 1) begin
+        if (sbt_dc_item_s1[j] && sbt_dc_index_s1[j*SBT_DT_IDX_W+:SBT_DT_IDX_W] == sbt_dc_slot) begin
+          sbt_dc_found = 1'b1;
+          sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_addr_s1[j*SBT_ADDR_W+:SBT_ADDR_W];
+          sbt_dc_sel_s1[k*SEL_W+:SEL_W] = {1'b1, j[1:0]};
+        end
+      end
+      if (sbt_dc_found && sbt_dc_table_on) begin
+        sbt_dc_hold_s1[k] = 1'b1;
+      end
+      if (!sbt_dc_hold_s1[k]) begin
+        sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_prev_lane;
+      end
+      if (sbt_dc_item_s1[k]) begin
+        sbt_dc_prev_lane = sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W];
+      end
+    end
+  end
+
+  // Table update
+  always @(*) begin
+    sbt_dc_live_next = sbt_dc_before_s1 != 3'd0 ? {SBT_DT_ENTRIES{1'b0}} : sbt_dc_live_q;
+    for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+      sbt_dc_last_next[i] = sbt_dc_last_q[i];
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (sbt_dc_table_on && sbt_dc_item_s1[k] &&
+            sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]) begin
+          sbt_dc_live_next[i] = 1'b1;
+          sbt_dc_last_next[i] = sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W];
+        end
+      end
+    end
+    if (sbt_dc_after_s1 != 3'd0) begin
+      sbt_dc_live_next = {SBT_DT_ENTRIES{1'b0}};
+    end
+    sbt_dc_prev_next = sbt_dc_after_s1 != 3'd0 ? {SBT_ADDR_W{1'b0}} : sbt_dc_prev_lane;
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_live_q <= {SBT_DT_ENTRIES{1'b0}};
+      sbt_dc_prev_q <= {SBT_ADDR_W{1'b0}};
+    end else if (clear) begin
+      sbt_dc_live_q <= {SBT_DT_ENTRIES{1'b0}};
+      sbt_dc_prev_q <= {SBT_ADDR_W{1'b0}};
+    end else if (sbt_dc_valid_s1) begin
+      sbt_dc_live_q <= sbt_dc_live_next;
+      sbt_dc_prev_q <= sbt_dc_prev_next;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (sbt_dc_valid_s1) begin
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        sbt_dc_last_q[i] <= sbt_dc_last_next[i];
+      end
+    end
+  end
+
+  // STAGE 2, LOW HALF
+  reg sbt_dc_valid_s2;
+  reg [LANES-1:0] sbt_dc_item_s2;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s2;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s2;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_addr_s2;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_ref_s2;
+  reg [LANES-1:0] sbt_dc_hold_s2;
+  reg [LANES*SEL_W-1:0] sbt_dc_sel_s2;
+  reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s2;
+
+  // STAGE 3, HIGH HALF
+  reg sbt_dc_valid_s3;
+  reg [LANES-1:0] sbt_dc_item_s3;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s3;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s3;
+  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_low_s3;
+  reg [LANES-1:0] sbt_dc_carry_s3;
+  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_addr_hi_s3;
+  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_ref_hi_s3;
+  reg [LANES-1:0] sbt_dc_hold_s3;
+  reg [LANES*SEL_W-1:0] sbt_dc_sel_s3;
+  reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s3;
+
+  // STAGE 4, HIT AND TRIM
+  reg sbt_dc_valid_s4;
+  reg [LANES-1:0] sbt_dc_item_s4;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s4;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s4;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_delta_s4;
+  reg [LANES-1:0] sbt_dc_hold_s4;
+  reg [LANES*SEL_W-1:0] sbt_dc_sel_s4;
+  reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s4;
+
+  wire [LANES*(SBT_DC_HALF_W+1)-1:0] sbt_dc_low_s2;
+  wire [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_s3;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sub
+      assign sbt_dc_low_s2[lane*(SBT_DC_HALF_W+1)+:SBT_DC_HALF_W+1] =
+          {1'b0, sbt_dc_addr_s2[lane*SBT_ADDR_W+:SBT_DC_HALF_W]} +
+          {1'b0, ~sbt_dc_ref_s2[lane*SBT_ADDR_W+:SBT_DC_HALF_W]} + {{SBT_DC_HALF_W{1'b0}}, 1'b1};
+      assign sbt_dc_high_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] =
+          sbt_dc_addr_hi_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] +
+          ~sbt_dc_ref_hi_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] +
+          {{(SBT_DC_HALF_W - 1) {1'b0}}, sbt_dc_carry_s3[lane]};
+    end
+  endgenerate
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_valid_s2 <= 1'b0;
+      sbt_dc_valid_s3 <= 1'b0;
+      sbt_dc_valid_s4 <= 1'b0;
+    end else if (clear) begin
+      sbt_dc_valid_s2 <= 1'b0;
+      sbt_dc_valid_s3 <= 1'b0;
+      sbt_dc_valid_s4 <= 1'b0;
+    end else begin
+      sbt_dc_valid_s2 <= sbt_dc_valid_s1;
+      sbt_dc_valid_s3 <= sbt_dc_valid_s2;
+      sbt_dc_valid_s4 <= sbt_dc_valid_s3;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    sbt_dc_item_s2 <= sbt_dc_item_s1;
+    sbt_dc_before_s2 <= sbt_dc_before_s1;
+    sbt_dc_after_s2 <= sbt_dc_after_s1;
+    sbt_dc_addr_s2 <= sbt_dc_addr_s1;
+    sbt_dc_ref_s2 <= sbt_dc_ref_s1;
+    sbt_dc_hold_s2 <= sbt_dc_hold_s1;
+    sbt_dc_sel_s2 <= sbt_dc_sel_s1;
+    sbt_dc_index_s2 <= sbt_dc_index_s1;
+
+    sbt_dc_item_s3 <= sbt_dc_item_s2;
+    sbt_dc_before_s3 <= sbt_dc_before_s2;
+    sbt_dc_after_s3 <= sbt_dc_after_s2;
+    sbt_dc_hold_s3 <= sbt_dc_hold_s2;
+    sbt_dc_sel_s3 <= sbt_dc_sel_s2;
+    sbt_dc_index_s3 <= sbt_dc_index_s2;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_low_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
+          sbt_dc_low_s2[k*(SBT_DC_HALF_W+1)+:SBT_DC_HALF_W];
+      sbt_dc_carry_s3[k] <= sbt_dc_low_s2[k*(SBT_DC_HALF_W+1)+SBT_DC_HALF_W];
+      sbt_dc_addr_hi_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
+          sbt_dc_addr_s2[k*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W];
+      sbt_dc_ref_hi_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
+          sbt_dc_ref_s2[k*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W];
+    end
+
+    sbt_dc_item_s4 <= sbt_dc_item_s3;
+    sbt_dc_before_s4 <= sbt_dc_before_s3;
+    sbt_dc_after_s4 <= sbt_dc_after_s3;
+    sbt_dc_hold_s4 <= sbt_dc_hold_s3;
+    sbt_dc_sel_s4 <= sbt_dc_sel_s3;
+    sbt_dc_index_s4 <= sbt_dc_index_s3;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_ADDR_W] <= sbt_canonical(
+          {
+            sbt_dc_high_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W],
+            sbt_dc_low_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W]
+          },
+          cfg_va_code
+      );
+    end
+  end
+
+  // Stride compare
+  // The stride of an earlier item of the same read comes from its own
+  // delta in this stage. Every older read has written the table by now.
+  reg [SBT_DT_STRIDE_W-1:0] sbt_dc_stride_q[0:SBT_DT_ENTRIES-1];
+  reg [LANES-1:0] sbt_dc_fits_s4;
+  reg [LANES*SBT_DT_STRIDE_W-1:0] sbt_dc_new_stride_s4;
+  reg [SBT_DT_STRIDE_W-1:0] sbt_dc_ref_stride_s4;
+  reg [LANES-1:0] sbt_dc_hit_s4;
+  reg [SBT_ADDR_W-SBT_DC_STRIDE_HIGH-1:0] sbt_dc_upper_s4;
+  reg [SEL_W-1:0] sbt_dc_sel_lane;
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_upper_s4 = sbt_dc_delta_s4[k*SBT_ADDR_W+SBT_DC_STRIDE_HIGH+:SBT_ADDR_W-SBT_DC_STRIDE_HIGH];
+      sbt_dc_fits_s4[k] = &sbt_dc_upper_s4 || ~|sbt_dc_upper_s4;
+      sbt_dc_new_stride_s4[k*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] =
+          sbt_dc_hold_s4[k] && sbt_dc_fits_s4[k] ?
+          sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_DT_STRIDE_W] : {SBT_DT_STRIDE_W{1'b0}};
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_sel_lane = sbt_dc_sel_s4[k*SEL_W+:SEL_W];
+      sbt_dc_ref_stride_s4 = sbt_dc_sel_lane[2] ?
+          sbt_dc_new_stride_s4[sbt_dc_sel_lane[1:0]*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] :
+          sbt_dc_stride_q[sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W]];
+      sbt_dc_hit_s4[k] = sbt_dc_table_on && sbt_dc_hold_s4[k] && sbt_dc_fits_s4[k] &&
+          sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_DT_STRIDE_W] == sbt_dc_ref_stride_s4;
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        sbt_dc_stride_q[i] <= {SBT_DT_STRIDE_W{1'b0}};
+      end
+    end else if (sbt_dc_valid_s4 && sbt_dc_table_on) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (sbt_dc_item_s4[k]) begin
+          sbt_dc_stride_q[sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W]] <=
+              sbt_dc_new_stride_s4[k*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W];
+        end
+      end
+    end
+  end
+
+  // Trim to whole bytes
+  wire [LANES*SBT_DC_LEN_W-1:0] sbt_dc_length_s4;
+  reg  [  LANES*SBT_ADDR_W-1:0] sbt_dc_payload_s4;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_trim
+      sbt_trim u_trim (
+          .value (sbt_dc_delta_s4[lane*SBT_ADDR_W+:SBT_ADDR_W]),
+          .length(sbt_dc_length_s4[lane*SBT_DC_LEN_W+:SBT_DC_LEN_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      for (j = 0; j < SBT_ADDR_W / 8; j = j + 1) begin
+        sbt_dc_payload_s4[k*SBT_ADDR_W+j*8+:8] =
+            j < sbt_dc_length_s4[k*SBT_DC_LEN_W+:SBT_DC_LEN_W] ?
+            sbt_dc_delta_s4[k*SBT_ADDR_W+j*8+:8] : 8'h00;
+      end
+    end
+  end
+
+  // READ SET BUFFER
+  reg [SBT_DC_GROUP_PTR_W:0] sbt_dc_buf_wr_q;
+  reg [SBT_DC_GROUP_PTR_W:0] sbt_dc_buf_rd_q;
+  reg [LANES-1:0] sbt_dc_buf_item[0:SBT_DC_GROUPS-1];
+  reg [LANES-1:0] sbt_dc_buf_hit[0:SBT_DC_GROUPS-1];
+  reg [LANES*SBT_DC_LEN_W-1:0] sbt_dc_buf_length[0:SBT_DC_GROUPS-1];
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_buf_payload[0:SBT_DC_GROUPS-1];
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_before[0:SBT_DC_GROUPS-1];
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_after[0:SBT_DC_GROUPS-1];
+  wire [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_head_slot = sbt_dc_buf_rd_q[SBT_DC_GROUP_PTR_W-1:0];
+  wire sbt_dc_head_valid = sbt_dc_buf_wr_q != sbt_dc_buf_rd_q;
+  wire [LANES-1:0] sbt_dc_head_item = sbt_dc_buf_item[sbt_dc_head_slot];
+  wire [LANES-1:0] sbt_dc_head_hit = sbt_dc_buf_hit[sbt_dc_head_slot];
+  wire [LANES*SBT_DC_LEN_W-1:0] sbt_dc_head_length = sbt_dc_buf_length[sbt_dc_head_slot];
+  wire [LANES*SBT_ADDR_W-1:0] sbt_dc_head_payload = sbt_dc_buf_payload[sbt_dc_head_slot];
+  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_before = sbt_dc_buf_before[sbt_dc_head_slot];
+  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_after = sbt_dc_buf_after[sbt_dc_head_slot];
+  reg sbt_dc_pop;
+
+  always @(posedge clk_core) begin
+    if (sbt_dc_valid_s4) begin
+      sbt_dc_buf_item[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_item_s4;
+      sbt_dc_buf_hit[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_hit_s4;
+      sbt_dc_buf_length[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_length_s4;
+      sbt_dc_buf_payload[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_payload_s4;
+      sbt_dc_buf_before[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_before_s4;
+      sbt_dc_buf_after[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_after_s4;
+    end
+  end
+
+  // The credit of a read set returns a cycle after its pop, which keeps the
+  // packet stage off the read decision.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_buf_wr_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
+      sbt_dc_buf_rd_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
+      sbt_dc_groups_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
+      sbt_dc_pop_q <= 1'b0;
+    end else if (clear) begin
+      sbt_dc_buf_wr_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
+      sbt_dc_buf_rd_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
+      sbt_dc_groups_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
+      sbt_dc_pop_q <= 1'b0;
+    end else begin
+      sbt_dc_buf_wr_q <= sbt_dc_buf_wr_q + {{SBT_DC_GROUP_PTR_W{1'b0}}, sbt_dc_valid_s4};
+      sbt_dc_buf_rd_q <= sbt_dc_buf_rd_q + {{SBT_DC_GROUP_PTR_W{1'b0}}, sbt_dc_pop};
+      sbt_dc_pop_q <= sbt_dc_pop;
+      sbt_dc_groups_q <= sbt_dc_groups_q +
+          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, take != {SBT_DQ_PUSH_W{1'b0}}} -
+          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_pop_q};
+    end
+  end
+
+  // PACKET STAGE
+  reg [1:0] sbt_dc_phase_q;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_tokens_q;  // barriers of the current run already sent
+  reg [LANES-1:0] sbt_dc_done_q;  // items of the head already sent
+  reg [SBT_DMAP_BITS-1:0] sbt_dc_map_q;
+  reg [SBT_DPMAP_CNT_W-1:0] sbt_dc_map_count_q;
+  reg [SBT_DP_CREDIT_W-1:0] sbt_dc_credit_q;
+
+  reg [1:0] sbt_dc_phase_next;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_tokens_next;
+  reg [LANES-1:0] sbt_dc_done_next;
+  reg [SBT_DMAP_BITS-1:0] sbt_dc_map_next;
+  reg [SBT_DPMAP_CNT_W-1:0] sbt_dc_map_count_next;
+  reg [OUT_W-1:0] sbt_dc_out;
+  reg [SBT_DP_PUSH_W-1:0] sbt_dc_out_count;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_run;
+  reg sbt_dc_item_stop;
+  reg [1:0] sbt_dc_need;
+  reg sbt_dc_fill;
+  reg sbt_dc_bit;
+
+  // Entry builders
+  function [SBT_DP_W-1:0] dmap_entry;
+    input [SBT_DMAP_BITS-1:0] bits;
+    begin
+      dmap_entry = {SBT_DP_W{1'b0}};
+      dmap_entry[SBT_DP_DATA+:32] = {bits, SBT_PKT_DMAP};
+      dmap_entry[SBT_DP_LEN+:4] = SBT_DMAP_BYTES[3:0];
+    end
+  endfunction
+
+  function [SBT_DP_W-1:0] dpmap_entry;
+    input [SBT_DMAP_BITS-2:0] bits;
+    input [SBT_DPMAP_CNT_W-1:0] count;
+    begin
+      dpmap_entry = {SBT_DP_W{1'b0}};
+      dpmap_entry[SBT_DP_DATA+:36] = {
+        bits[SBT_DMAP_BITS-2:7], bits[6:4], count, bits[3:0], SBT_PKT_DPMAP
+      };
+      if (count <= 5'd7) begin
+        dpmap_entry[SBT_DP_LEN+:4] = 4'd2;
+      end else if (count <= 5'd15) begin
+        dpmap_entry[SBT_DP_LEN+:4] = 4'd3;
+      end else if (count <= 5'd23) begin
+        dpmap_entry[SBT_DP_LEN+:4] = 4'd4;
+      end else begin
+        dpmap_entry[SBT_DP_LEN+:4] = 4'd5;
+      end
+    end
+  endfunction
+
+  function [SBT_DP_W-1:0] daddr_entry;
+    input [SBT_DC_LEN_W-1:0] length;
+    input [SBT_ADDR_W-1:0] payload;
+    reg [2:0] less;
+    begin
+      less = length[2:0] - 1'b1;
+      daddr_entry = {SBT_DP_W{1'b0}};
+      daddr_entry[SBT_DP_DATA+:72] = {payload, less, 1'b0, SBT_PKT_DADDR};
+      daddr_entry[SBT_DP_LEN+:4] = length + 1'b1;
+    end
+  endfunction
+
+  always @(*) begin
+    sbt_dc_phase_next = sbt_dc_phase_q;
+    sbt_dc_tokens_next = sbt_dc_tokens_q;
+    sbt_dc_done_next = sbt_dc_done_q;
+    sbt_dc_map_next = sbt_dc_map_q;
+    sbt_dc_map_count_next = sbt_dc_map_count_q;
+    sbt_dc_out = {OUT_W{1'b0}};
+    sbt_dc_out_count = {SBT_DP_PUSH_W{1'b0}};
+    sbt_dc_pop = 1'b0;
+    sbt_dc_run = sbt_dc_phase_q == SBT_DC_PHASE_AFTER ? sbt_dc_head_after : sbt_dc_head_before;
+    sbt_dc_item_stop = 1'b0;
+    sbt_dc_need = 2'd0;
+    sbt_dc_fill = 1'b0;
+    sbt_dc_bit = 1'b0;
+
+    if (sbt_dc_head_valid && sbt_dc_credit_q >= SBT_DP_LANES) begin
+      if (sbt_dc_phase_q != SBT_DC_PHASE_ITEMS && sbt_dc_run != 3'd0) begin
+
+        // Barrier run, the partial map first
+        if (sbt_dc_map_count_next != 5'd0) begin
+          sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] =
+              dpmap_entry(sbt_dc_map_next[SBT_DMAP_BITS-2:0], sbt_dc_map_count_next);
+          sbt_dc_out_count = sbt_dc_out_count + 1'b1;
+          sbt_dc_map_next = {SBT_DMAP_BITS{1'b0}};
+          sbt_dc_map_count_next = 5'd0;
+        end
+        for (k = 0; k < SBT_DP_LANES; k = k + 1) begin
+          if (sbt_dc_out_count < SBT_DP_LANES && sbt_dc_tokens_next != sbt_dc_run) begin
+            sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = TOKEN_ENTRY;
+            sbt_dc_out_count = sbt_dc_out_count + 1'b1;
+            sbt_dc_tokens_next = sbt_dc_tokens_next + 1'b1;
+          end
+        end
+        if (sbt_dc_tokens_next == sbt_dc_run) begin
+          sbt_dc_tokens_next = 3'd0;
+          if (sbt_dc_phase_q == SBT_DC_PHASE_AFTER) begin
+            sbt_dc_phase_next = SBT_DC_PHASE_BEFORE;
+            sbt_dc_pop = 1'b1;
+          end else begin
+            sbt_dc_phase_next = SBT_DC_PHASE_ITEMS;
+          end
+        end
+      end else begin
+
+        // Items in order while their entries fit
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (sbt_dc_head_item[k] && !sbt_dc_done_next[k] && !sbt_dc_item_stop) begin
+            sbt_dc_bit  = sbt_dc_head_hit[k];
+            sbt_dc_fill = sbt_dc_table_on && sbt_dc_map_count_next == SBT_DC_MAP_FULL - 1'b1;
+            sbt_dc_need = {1'b0, sbt_dc_fill} + {1'b0, !sbt_dc_bit};
+            if ({1'b0, sbt_dc_out_count} + {2'b00, sbt_dc_need} <= SBT_DP_LANES) begin
+              if (sbt_dc_table_on) begin
+                sbt_dc_map_next[sbt_dc_map_count_next] = sbt_dc_bit;
+                sbt_dc_map_count_next = sbt_dc_map_count_next + 1'b1;
+              end
+              if (sbt_dc_fill) begin
+                sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = dmap_entry(sbt_dc_map_next);
+                sbt_dc_out_count = sbt_dc_out_count + 1'b1;
+                sbt_dc_map_next = {SBT_DMAP_BITS{1'b0}};
+                sbt_dc_map_count_next = 5'd0;
+              end
+              if (!sbt_dc_bit) begin
+                sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = daddr_entry(
+                  sbt_dc_head_length[k*SBT_DC_LEN_W+:SBT_DC_LEN_W],
+                  sbt_dc_head_payload[k*SBT_ADDR_W+:SBT_ADDR_W]
+                );
+                sbt_dc_out_count = sbt_dc_out_count + 1'b1;
+              end
+              sbt_dc_done_next[k] = 1'b1;
+            end else begin
+              sbt_dc_item_stop = 1'b1;
+            end
+          end
+        end
+        if ((sbt_dc_done_next | ~sbt_dc_head_item) == {LANES{1'b1}}) begin
+          sbt_dc_done_next = {LANES{1'b0}};
+          if (sbt_dc_head_after != 3'd0) begin
+            sbt_dc_phase_next = SBT_DC_PHASE_AFTER;
+          end else begin
+            sbt_dc_phase_next = SBT_DC_PHASE_BEFORE;
+            sbt_dc_pop = 1'b1;
+          end
+        end else begin
+          sbt_dc_phase_next = SBT_DC_PHASE_ITEMS;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_phase_q <= SBT_DC_PHASE_BEFORE;
+      sbt_dc_tokens_q <= 3'd0;
+      sbt_dc_done_q <= {LANES{1'b0}};
+      sbt_dc_map_q <= {SBT_DMAP_BITS{1'b0}};
+      sbt_dc_map_count_q <= 5'd0;
+      sbt_dc_credit_q <= SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
+      dp_push <= {SBT_DP_PUSH_W{1'b0}};
+    end else if (clear) begin
+      sbt_dc_phase_q <= SBT_DC_PHASE_BEFORE;
+      sbt_dc_tokens_q <= 3'd0;
+      sbt_dc_done_q <= {LANES{1'b0}};
+      sbt_dc_map_q <= {SBT_DMAP_BITS{1'b0}};
+      sbt_dc_map_count_q <= 5'd0;
+      sbt_dc_credit_q <= SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
+      dp_push <= {SBT_DP_PUSH_W{1'b0}};
+    end else begin
+      sbt_dc_phase_q <= sbt_dc_phase_next;
+      sbt_dc_tokens_q <= sbt_dc_tokens_next;
+      sbt_dc_done_q <= sbt_dc_done_next;
+      sbt_dc_map_q <= sbt_dc_map_next;
+      sbt_dc_map_count_q <= sbt_dc_map_count_next;
+      sbt_dc_credit_q <= sbt_dc_credit_q - {{(SBT_DP_CREDIT_W - SBT_DP_PUSH_W) {1'b0}}, sbt_dc_out_count} +
+          {{(SBT_DP_CREDIT_W - SBT_DP_PUSH_W) {1'b0}}, dp_take};
+      dp_push <= sbt_dc_out_count;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    dp_data <= sbt_dc_out;
+  end
+
+  // IDLE
+  assign idle = sbt_dc_groups_q == {SBT_DC_GROUP_CNT_W{1'b0}} && !sbt_dc_pop_q &&
+      sbt_dc_map_count_q == 5'd0 && sbt_dc_credit_q == SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
+
+endmodule
