@@ -39,7 +39,13 @@ module sbt_ingress_sva (
     input logic [15:0] sbt_ing_stall_held_q,
     input logic [15:0] sbt_ing_stall_last,
     input logic [ 7:0] fifo_free,
-    input logic [ 7:0] sbt_ing_ovf_space
+    input logic [ 7:0] sbt_ing_ovf_space,
+    input logic        sbt_ing_dq_on,
+    input logic [ 6:0] sbt_ing_dq_credits,
+    input logic [ 2:0] sbt_ing_dq_demand_s4,
+    input logic [ 2:0] sbt_ing_dq_charge_s4,
+    input logic [ 2:0] sbt_dq_take,
+    input logic        sbt_syn_dq_charge_s5
 );
 
   `include "sbt_defs.vh"
@@ -152,11 +158,30 @@ module sbt_ingress_sva (
                      SBT_BAR_STOP, SBT_BAR_OVF
                    });
 
+  // DATA CREDITS
+  a_dq_credits_range :
+  assert property (sbt_ing_dq_credits <= SBT_DQ_DEPTH);
+  a_dq_group_has_credit :
+  assert property (sbt_ing_grp_s4 && sbt_ing_dq_on |->
+                   int'(sbt_ing_dq_credits) >= int'(sbt_ing_dq_demand_s4) + SBT_DQ_HOLD);
+  a_dq_no_underflow :
+  assert property (int'(sbt_ing_dq_credits) + int'(sbt_dq_take) >=
+                   int'(sbt_ing_dq_charge_s4) + int'(sbt_syn_dq_charge_s5));
+  a_dq_ovf_marker_rule :
+  assert property (sbt_ing_mark_ovf_s4 && sbt_ing_dq_on |->
+                   sbt_ing_dq_credits >= SBT_DQ_OVF_CREDITS);
+  a_dq_off_no_charge :
+  assert property (!sbt_ing_dq_on |-> sbt_ing_dq_charge_s4 == 0);
+  a_dq_take_range :
+  assert property (sbt_dq_take <= SBT_DQ_BANKS);
+
   // DROP STATE
   a_drop_starts_without_credit :
   assert property (drop_start |->
                    sbt_ing_credits == 0 ||
-                   int'(sbt_ing_bq_credits) < int'(sbt_ing_bq_demand_s4) + SBT_BQ_HOLD);
+                   int'(sbt_ing_bq_credits) < int'(sbt_ing_bq_demand_s4) + SBT_BQ_HOLD ||
+                   (sbt_ing_dq_on &&
+                    int'(sbt_ing_dq_credits) < int'(sbt_ing_dq_demand_s4) + SBT_DQ_HOLD));
   a_drop_holds_until_marker :
   assert property (sbt_ing_drop_q && !sbt_ing_mark_ovf_s4 |=> sbt_ing_drop_q);
   a_drop_ends_at_marker :
@@ -273,7 +298,8 @@ endmodule
 
 module sbt_frontend_sva #(
     parameter int EntryW   = 1,
-    parameter int PayloadW = 1
+    parameter int PayloadW = 1,
+    parameter int DataW    = 1
 ) (
     input logic                  clk_core,
     input logic                  rst_core_n,
@@ -299,7 +325,14 @@ module sbt_frontend_sva #(
     input logic                  sbt_syn_release_s7,
     input logic                  sbt_fe_reset_q,
     input logic                  sbt_fe_me_push_s7,
-    input logic [           2:0] sbt_fe_bp_push_s7
+    input logic [           2:0] sbt_fe_bp_push_s7,
+    input logic [           2:0] dq_push,
+    input logic [   4*DataW-1:0] dq_data,
+    input logic [           2:0] dq_take,
+    input logic [           6:0] sbt_ing_dq_credits,
+    input logic [           1:0] sbt_ing_dmode,
+    input logic [           2:0] sbt_ing_dq_charge_s4,
+    input logic                  sbt_syn_dq_charge_s5
 );
 
   `include "sbt_defs.vh"
@@ -325,6 +358,10 @@ module sbt_frontend_sva #(
   int                barrier_lanes;
   logic              map_first_pmap;
   logic              map_seen;
+  int                dq_count;
+  int                dq_owed;
+  int                dq_barriers;
+  logic [       3:0] dq_on_age;
 
   default clocking cb @(posedge clk_core);
   endclocking
@@ -401,6 +438,38 @@ module sbt_frontend_sva #(
     for (int stage = 0; stage < Stages; stage++) begin
       if (charge_valid[stage]) me_charged++;
       bq_charged += bq_charge[stage];
+    end
+  end
+
+  // DATA SHADOW
+  // Entries charged but not yet written, entries held by the data queue, and
+  // the data mode of the group now in stage 8, which left admission four
+  // cycles ago.
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dq_count  <= 0;
+      dq_owed   <= 0;
+      dq_on_age <= '0;
+    end else begin
+      dq_on_age <= {dq_on_age[2:0], sbt_ing_dmode != 2'd0};
+      if (any_reset) begin
+        dq_count <= 0;
+        dq_owed  <= 0;
+      end else begin
+        dq_count <= dq_count + int'(dq_push) - int'(dq_take);
+        dq_owed <= dq_owed + int'(sbt_ing_dq_charge_s4) + int'(sbt_syn_dq_charge_s5) -
+            int'(dq_push);
+      end
+    end
+  end
+
+  always_comb begin
+    dq_barriers = 0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (slot < int'(dq_push)) begin
+        dq_barriers += int'(dq_data[slot*DataW+SBT_DE_BEFORE+:3]);
+        dq_barriers += int'(dq_data[slot*DataW+SBT_DE_AFTER+:3]);
+      end
     end
   end
 
@@ -531,6 +600,26 @@ module sbt_frontend_sva #(
   a_idle_means_empty :
   assert property (fe_idle |-> me_count == 0 && bq_count == 0 &&
                    sbt_ing_credits == SBT_EVQ_DEPTH && sbt_ing_bq_credits == SBT_BQ_DEPTH);
+  // DATA ENTRIES
+  a_dq_push_max :
+  assert property (dq_push <= 3'd4);
+  a_dq_written_charged :
+  assert property (dq_owed >= 0);
+  a_dq_balance :
+  assert property (int'(sbt_ing_dq_credits) + dq_count + dq_owed == SBT_DQ_DEPTH);
+  a_dq_barrier_counts :
+  assert property (dq_push != 0 |-> dq_barriers == int'(bp_push));
+  a_dq_every_barrier :
+  assert property (dq_on_age[3] && bp_push != 0 |-> dq_push != 0);
+  a_dq_none_while_off :
+  assert property (!dq_on_age[3] |-> dq_push == 0);
+  a_dq_after_on_last :
+  assert property (dq_push > 1 |-> dq_data[SBT_DE_AFTER+:3] == 3'd0);
+  a_dq_take_held :
+  assert property (int'(dq_take) <= dq_count);
+  a_dq_idle_empty :
+  assert property (fe_idle |-> dq_count == 0 && dq_owed == 0 && sbt_ing_dq_credits == SBT_DQ_DEPTH);
+
   a_ovf_count_gray_step :
   assert property ($countones(ovf_count_gray ^ $past(ovf_count_gray)) <= 1);
 
@@ -587,7 +676,13 @@ bind sbt_ingress sbt_ingress_sva u_ingress_sva (
     .sbt_ing_stall_held_q (sbt_ing_stall_held_q),
     .sbt_ing_stall_last   (sbt_ing_stall_last),
     .fifo_free            (fifo_free),
-    .sbt_ing_ovf_space    (sbt_ing_ovf_space)
+    .sbt_ing_ovf_space    (sbt_ing_ovf_space),
+    .sbt_ing_dq_on        (sbt_ing_dq_on),
+    .sbt_ing_dq_credits   (sbt_ing_dq_credits),
+    .sbt_ing_dq_demand_s4 (sbt_ing_dq_demand_s4),
+    .sbt_ing_dq_charge_s4 (sbt_ing_dq_charge_s4),
+    .sbt_dq_take          (sbt_dq_take),
+    .sbt_syn_dq_charge_s5 (sbt_syn_dq_charge_s5)
 );
 
 bind sbt_sync sbt_sync_sva u_sync_sva (
@@ -614,7 +709,8 @@ bind sbt_sync_count sbt_sync_count_sva u_sync_count_sva (
 
 bind sbt_frontend sbt_frontend_sva #(
     .EntryW  (SBT_ME_W),
-    .PayloadW(SBT_BP_W)
+    .PayloadW(SBT_BP_W),
+    .DataW   (SBT_DE_W)
 ) u_frontend_sva (
     .clk_core             (clk_core),
     .rst_core_n           (rst_core_n),
@@ -640,5 +736,12 @@ bind sbt_frontend sbt_frontend_sva #(
     .sbt_syn_release_s7   (sbt_syn_release_s7),
     .sbt_fe_reset_q       (sbt_fe_reset_q),
     .sbt_fe_me_push_s7    (sbt_fe_me_push_s7),
-    .sbt_fe_bp_push_s7    (sbt_fe_bp_push_s7)
+    .sbt_fe_bp_push_s7    (sbt_fe_bp_push_s7),
+    .dq_push              (dq_push),
+    .dq_data              (dq_data),
+    .dq_take              (dq_take),
+    .sbt_ing_dq_credits   (sbt_ing_dq_credits),
+    .sbt_ing_dmode        (sbt_ing_dmode),
+    .sbt_ing_dq_charge_s4 (u_ingress.sbt_ing_dq_charge_s4),
+    .sbt_syn_dq_charge_s5 (sbt_syn_dq_charge_s5)
 );

@@ -14,7 +14,7 @@ smtbmc bitwuzla
 
 [script]
 # The macros of the barrier queue are removed, so their read data is free.
-read_slang -I include --blackboxed-module fakeregfile_64x64 sbt_sync_cell.v sbt_timebase.v sbt_timebase_gate.v sbt_frontend.v sbt_ingress.v sbt_filter.v sbt_sync.v sbt_sync_count.v sbt_ras.v sbt_bmap.v sbt_bq.v sbt_ram_rf.v fakeregfile_64x64.v sbt_frontend_m085_miter.sv --top sbt_frontend_m085_miter
+read_slang -I include --blackboxed-module fakeregfile_64x64 sbt_sync_cell.v sbt_timebase.v sbt_timebase_gate.v sbt_frontend.v sbt_ingress.v sbt_filter.v sbt_sync.v sbt_sync_count.v sbt_ras.v sbt_bmap.v sbt_items.v sbt_bq.v sbt_ram_rf.v fakeregfile_64x64.v sbt_frontend_m085_miter.sv --top sbt_frontend_m085_miter
 hierarchy -top sbt_frontend_m085_miter
 proc
 flatten
@@ -36,6 +36,7 @@ sbt_sync.v gold/sbt_sync.v
 sbt_sync_count.v gold/sbt_sync_count.v
 sbt_ras.v gold/sbt_ras.v
 sbt_bmap.v gold/sbt_bmap.v
+sbt_items.v gold/sbt_items.v
 sbt_bq.v gold/sbt_bq.v
 sbt_ram_rf.v gold/sbt_ram_rf.v
 fakeregfile_64x64.v gold/fakeregfile_64x64.v

@@ -14,6 +14,11 @@ module sbt_frontend_m085_miter (
     rt_priv,
     rt_context,
     rt_cause,
+    mr_valid,
+    mr_block,
+    mr_offset,
+    mr_store,
+    mr_addr,
     cfg_hart,
     cfg_sync_per,
     cfg_stall_limit,
@@ -22,10 +27,12 @@ module sbt_frontend_m085_miter (
     cfg_ctx_value,
     cfg_ctx_mask,
     cfg_cmp_ctrl,
+    cfg_data,
     hart_enable,
     fabric_reset,
     fifo_free,
     evq_take,
+    dq_take,
     bq_pop
 );
 
@@ -50,6 +57,11 @@ module sbt_frontend_m085_miter (
   input wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   input wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   input wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  input wire [SBT_MEM_LANES-1:0] mr_valid;
+  input wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  input wire [SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  input wire [SBT_MEM_LANES-1:0] mr_store;
+  input wire [SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
   input wire [SBT_CFG_W-1:0] cfg_hart;
   input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_W-1:0] cfg_stall_limit;
@@ -58,10 +70,12 @@ module sbt_frontend_m085_miter (
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_value;
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_mask;
   input wire [2*SBT_CMP_CODE_W*SBT_CMP_ADDRS-1:0] cfg_cmp_ctrl;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
   input wire evq_take;
+  input wire [SBT_DQ_PUSH_W-1:0] dq_take;
   input wire bq_pop;
 
   // GOLD
@@ -73,6 +87,8 @@ module sbt_frontend_m085_miter (
   wire [SBT_BQ_PUSH_W-1:0] gold_bp_push;
   wire [SBT_LANES*SBT_BP_W-1:0] gold_bp_data;
   wire gold_bq_take;
+  wire [SBT_DQ_PUSH_W-1:0] gold_dq_push;
+  wire [SBT_MEM_LANES*SBT_DE_W-1:0] gold_dq_data;
   wire gold_fe_idle;
   wire [SBT_OVF_CNT_W-1:0] gold_ovf_count_gray;
   wire gold_bq_valid;
@@ -98,6 +114,11 @@ module sbt_frontend_m085_miter (
       .rt_priv        (rt_priv),
       .rt_context     (rt_context),
       .rt_cause       (rt_cause),
+      .mr_valid       (mr_valid),
+      .mr_block       (mr_block),
+      .mr_offset      (mr_offset),
+      .mr_store       (mr_store),
+      .mr_addr        (mr_addr),
       .stall          (gold_stall),
       .trigger        (gold_trigger),
       .time_count     (gold_time_count),
@@ -109,6 +130,7 @@ module sbt_frontend_m085_miter (
       .cfg_ctx_value  (cfg_ctx_value),
       .cfg_ctx_mask   (cfg_ctx_mask),
       .cfg_cmp_ctrl   (cfg_cmp_ctrl),
+      .cfg_data       (cfg_data),
       .hart_enable    (hart_enable),
       .fabric_reset   (fabric_reset),
       .fifo_free      (fifo_free),
@@ -118,6 +140,9 @@ module sbt_frontend_m085_miter (
       .bp_data        (gold_bp_data),
       .evq_take       (evq_take),
       .bq_take        (gold_bq_take),
+      .dq_push        (gold_dq_push),
+      .dq_data        (gold_dq_data),
+      .dq_take        (dq_take),
       .fe_idle        (gold_fe_idle),
       .ovf_count_gray (gold_ovf_count_gray)
   );
@@ -146,6 +171,8 @@ module sbt_frontend_m085_miter (
   wire [SBT_BQ_PUSH_W-1:0] gate_bp_push;
   wire [SBT_LANES*SBT_BP_W-1:0] gate_bp_data;
   wire gate_bq_take;
+  wire [SBT_DQ_PUSH_W-1:0] gate_dq_push;
+  wire [SBT_MEM_LANES*SBT_DE_W-1:0] gate_dq_data;
   wire gate_fe_idle;
   wire [SBT_OVF_CNT_W-1:0] gate_ovf_count_gray;
   wire gate_bq_valid;
@@ -171,6 +198,11 @@ module sbt_frontend_m085_miter (
       .rt_priv        (rt_priv),
       .rt_context     (rt_context),
       .rt_cause       (rt_cause),
+      .mr_valid       (mr_valid),
+      .mr_block       (mr_block),
+      .mr_offset      (mr_offset),
+      .mr_store       (mr_store),
+      .mr_addr        (mr_addr),
       .stall          (gate_stall),
       .trigger        (gate_trigger),
       .time_count     (gate_time_count),
@@ -182,6 +214,7 @@ module sbt_frontend_m085_miter (
       .cfg_ctx_value  (cfg_ctx_value),
       .cfg_ctx_mask   (cfg_ctx_mask),
       .cfg_cmp_ctrl   (cfg_cmp_ctrl),
+      .cfg_data       (cfg_data),
       .hart_enable    (hart_enable),
       .fabric_reset   (fabric_reset),
       .fifo_free      (fifo_free),
@@ -191,6 +224,9 @@ module sbt_frontend_m085_miter (
       .bp_data        (gate_bp_data),
       .evq_take       (evq_take),
       .bq_take        (gate_bq_take),
+      .dq_push        (gate_dq_push),
+      .dq_data        (gate_dq_data),
+      .dq_take        (dq_take),
       .fe_idle        (gate_fe_idle),
       .ovf_count_gray (gate_ovf_count_gray)
   );
@@ -249,10 +285,10 @@ module sbt_frontend_m085_miter (
   // proof is run. Each pair is assumed equal at the first step, because the
   // flops without a reset power up alike in both copies, and asserted equal
   // at every step.
-`define SBT_M085_FRONT(path) \
+  `define SBT_M085_FRONT(path) \
     if (step_zero) assume (u_gold.path == u_gate.path); \
     assert (u_gold.path == u_gate.path);
-`define SBT_M085_QUEUE(path) \
+  `define SBT_M085_QUEUE(path) \
     if (step_zero) assume (u_gold_bq.path == u_gate_bq.path); \
     assert (u_gold_bq.path == u_gate_bq.path);
 
@@ -261,8 +297,8 @@ module sbt_frontend_m085_miter (
     `include "sbt_frontend_m085_pairs.svh"
   end
 
-`undef SBT_M085_FRONT
-`undef SBT_M085_QUEUE
+  `undef SBT_M085_FRONT
+  `undef SBT_M085_QUEUE
 
   // TIMEBASE
   // As in the unit proof, the gate's upper half differs until the first

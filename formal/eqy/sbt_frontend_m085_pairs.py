@@ -12,7 +12,7 @@ import tempfile
 UNITS = [
     ("SBT_M085_FRONT", "sbt_frontend",
      ["sbt_frontend.v", "sbt_ingress.v", "sbt_filter.v", "sbt_sync.v", "sbt_sync_count.v", "sbt_ras.v",
-      "sbt_bmap.v"],
+      "sbt_bmap.v", "sbt_items.v"],
      {"u_sync.sbt_syn_time_s5", "u_sync.sbt_syn_time_s6", "u_sync_count.sbt_syn_time_s7", "bp_data"}),
     ("SBT_M085_QUEUE", "sbt_bq", ["sbt_bq.v", "sbt_ram_rf.v", "fakeregfile_64x64.v"],
      {"sbt_bq_push_data_q"}),

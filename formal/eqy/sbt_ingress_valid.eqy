@@ -25,6 +25,10 @@ gold-nomatch u_ingress.sbt_ing_bq_demand_s4
 gold-nomatch u_ingress.sbt_ing_barrier_lane_s4
 gold-nomatch u_ingress.p_lane_walk.*
 gold-nomatch u_ingress.p_demand.*
+gold-nomatch u_ingress.sbt_ing_dq_items_s4
+gold-nomatch u_ingress.sbt_ing_dq_demand_s4
+gold-nomatch u_ingress.sbt_ing_dq_credit_group
+gold-nomatch u_ingress.p_items.*
 gate-nomatch u_ingress.sbt_ing_valid_s4
 gate-nomatch u_ingress.sbt_ing_session_q
 gate-nomatch u_ingress.sbt_ing_present_s4
@@ -35,6 +39,10 @@ gate-nomatch u_ingress.sbt_ing_bq_demand_s4
 gate-nomatch u_ingress.sbt_ing_barrier_lane_s4
 gate-nomatch u_ingress.p_lane_walk.*
 gate-nomatch u_ingress.p_demand.*
+gate-nomatch u_ingress.sbt_ing_dq_items_s4
+gate-nomatch u_ingress.sbt_ing_dq_demand_s4
+gate-nomatch u_ingress.sbt_ing_dq_credit_group
+gate-nomatch u_ingress.p_items.*
 
 [collect sbt_ingress_view]
 group *

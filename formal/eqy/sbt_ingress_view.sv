@@ -19,13 +19,18 @@ module sbt_ingress_view (
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
+    cfg_data,
     fifo_free,
     sbt_evq_take,
     sbt_bq_take,
+    sbt_dq_take,
+    sbt_itm_sel_s4,
+    sbt_itm_block_s4,
     sbt_flt_trace_s4,
     sbt_flt_on_q,
     sbt_syn_ctx_new_s4,
     sbt_syn_per_charge_s5,
+    sbt_syn_dq_charge_s5,
     sbt_syn_release_s7,
     stall,
     sbt_ing_valid_s1,
@@ -59,6 +64,8 @@ module sbt_ingress_view (
     sbt_ing_sync_per,
     sbt_ing_credits,
     sbt_ing_bq_credits,
+    sbt_ing_dq_credits,
+    sbt_ing_dmode,
     sbt_ing_busy,
     view_session,
     view_valid_s4
@@ -92,13 +99,18 @@ module sbt_ingress_view (
   input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_W-1:0] cfg_stall_limit;
   input wire [SBT_OVF_SPACE_W-1:0] cfg_ovf_space;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
   input wire sbt_evq_take;
   input wire sbt_bq_take;
+  input wire [SBT_DQ_PUSH_W-1:0] sbt_dq_take;
+  input wire [SBT_MEM_LANES-1:0] sbt_itm_sel_s4;
+  input wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] sbt_itm_block_s4;
   input wire [SBT_LANES-1:0] sbt_flt_trace_s4;
   input wire sbt_flt_on_q;
   input wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   input wire sbt_syn_per_charge_s5;
+  input wire sbt_syn_dq_charge_s5;
   input wire sbt_syn_release_s7;
   output wire stall;
   output wire [SBT_LANES-1:0] sbt_ing_valid_s1;
@@ -132,6 +144,8 @@ module sbt_ingress_view (
   output wire [SBT_SYNC_PER_W-1:0] sbt_ing_sync_per;
   output wire [SBT_CREDIT_W-1:0] sbt_ing_credits;
   output wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits;
+  output wire [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits;
+  output wire [SBT_CFG_DMODE_W-1:0] sbt_ing_dmode;
   output wire sbt_ing_busy;
   output wire view_session;
   output wire [SBT_LANES-1:0] view_valid_s4;
@@ -155,13 +169,18 @@ module sbt_ingress_view (
       .cfg_sync_per(cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space(cfg_ovf_space),
+      .cfg_data(cfg_data),
       .fifo_free(fifo_free),
       .sbt_evq_take(sbt_evq_take),
       .sbt_bq_take(sbt_bq_take),
+      .sbt_dq_take(sbt_dq_take),
+      .sbt_itm_sel_s4(sbt_itm_sel_s4),
+      .sbt_itm_block_s4(sbt_itm_block_s4),
       .sbt_flt_trace_s4(sbt_flt_trace_s4),
       .sbt_flt_on_q(sbt_flt_on_q),
       .sbt_syn_ctx_new_s4(sbt_syn_ctx_new_s4),
       .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
+      .sbt_syn_dq_charge_s5(sbt_syn_dq_charge_s5),
       .sbt_syn_release_s7(sbt_syn_release_s7),
       .stall(stall),
       .sbt_ing_valid_s1(sbt_ing_valid_s1),
@@ -195,6 +214,8 @@ module sbt_ingress_view (
       .sbt_ing_sync_per(sbt_ing_sync_per),
       .sbt_ing_credits(sbt_ing_credits),
       .sbt_ing_bq_credits(sbt_ing_bq_credits),
+      .sbt_ing_dq_credits(sbt_ing_dq_credits),
+      .sbt_ing_dmode(sbt_ing_dmode),
       .sbt_ing_busy(sbt_ing_busy)
   );
 

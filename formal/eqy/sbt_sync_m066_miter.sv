@@ -31,7 +31,9 @@ module sbt_sync_m066_miter (
     sbt_bmp_pmap_count_s7,
     sbt_bmp_pmap_bits_s7,
     sbt_bmp_map_valid_s7,
-    sbt_bmp_map_bits_s7
+    sbt_bmp_map_bits_s7,
+    sbt_itm_bare_s5,
+    sbt_itm_lane_items_s7
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -48,7 +50,7 @@ module sbt_sync_m066_miter (
   localparam LANE_REASON_W = SBT_LANES * 4;
   localparam LANE_TCL_W = SBT_LANES * 2;
   localparam LANE_MAP_W = SBT_LANES * SBT_MAP_W;
-  localparam VIEW_W = 11 * SBT_LANES + 3 * LANE_ADDR_W + 13 + LANE_TCL_W + LANE_PRIV_W + LANE_CTX_W +
+  localparam VIEW_W = 11 * SBT_LANES + 3 * LANE_ADDR_W + 14 + LANE_TCL_W + LANE_PRIV_W + LANE_CTX_W +
       LANE_CAUSE_W + SBT_TIME_W + SBT_ME_W + SBT_BQ_PUSH_W + SBT_LANES * SBT_BP_W + SBT_OVF_CNT_W;
 
   input wire clk_core;
@@ -82,6 +84,8 @@ module sbt_sync_m066_miter (
   input wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s7;
   input wire [SBT_LANES-1:0] sbt_bmp_map_valid_s7;
   input wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
+  input wire sbt_itm_bare_s5;
+  input wire [SBT_LANES*SBT_DQ_PUSH_W-1:0] sbt_itm_lane_items_s7;
 
   wire [VIEW_W-1:0] gold_view;
   wire [VIEW_W-1:0] gate_view;
@@ -120,6 +124,8 @@ module sbt_sync_m066_miter (
       .sbt_bmp_pmap_bits_s7(sbt_bmp_pmap_bits_s7),
       .sbt_bmp_map_valid_s7(sbt_bmp_map_valid_s7),
       .sbt_bmp_map_bits_s7(sbt_bmp_map_bits_s7),
+      .sbt_itm_bare_s5(sbt_itm_bare_s5),
+      .sbt_itm_lane_items_s7(sbt_itm_lane_items_s7),
       .view_out(gold_view)
   );
 
@@ -157,39 +163,151 @@ module sbt_sync_m066_miter (
       .sbt_bmp_pmap_bits_s7(sbt_bmp_pmap_bits_s7),
       .sbt_bmp_map_valid_s7(sbt_bmp_map_valid_s7),
       .sbt_bmp_map_bits_s7(sbt_bmp_map_bits_s7),
+      .sbt_itm_bare_s5(sbt_itm_bare_s5),
+      .sbt_itm_lane_items_s7(sbt_itm_lane_items_s7),
       .view_out(gate_view)
   );
 
-`define SYNC(name) (u_gold.g_sync.u_sync.name == u_gate.g_sync.u_sync.name)
-`define COUNT(name) (u_gold.u_count.name == u_gate.u_count.name)
+  `define SYNC(name) (u_gold.g_sync.u_sync.name == u_gate.g_sync.u_sync.name)
+  `define COUNT(name) (u_gold.u_count.name == u_gate.u_count.name)
 
   // RECORD STAGES
-  wire same_records = `SYNC(sbt_syn_target_s2) && `SYNC(sbt_syn_kind_s2) && `SYNC(sbt_syn_taken_s2) &&
-      `SYNC(sbt_syn_priv_s2) && `SYNC(sbt_syn_ctx_s2) && `SYNC(sbt_syn_cause_s2) &&
-      `SYNC(sbt_syn_start_s3) && `SYNC(sbt_syn_fall_s3) && `SYNC(sbt_syn_target_s3) &&
-      `SYNC(sbt_syn_kind_s3) && `SYNC(sbt_syn_taken_s3) && `SYNC(sbt_syn_priv_s3) &&
-      `SYNC(sbt_syn_ctx_s3) && `SYNC(sbt_syn_cause_s3) && `SYNC(sbt_syn_start_s4) &&
-      `SYNC(sbt_syn_fall_s4) && `SYNC(sbt_syn_target_s4) && `SYNC(sbt_syn_kind_s4) &&
-      `SYNC(sbt_syn_taken_s4) && `SYNC(sbt_syn_priv_s4) && `SYNC(sbt_syn_ctx_s4) &&
-      `SYNC(sbt_syn_cause_s4) && `SYNC(sbt_syn_ctx_eq_s4) && `SYNC(sbt_syn_last_eq_s4) &&
-      `SYNC(sbt_syn_prev_eq_s4);
-  wire same_record_s5 = `SYNC(sbt_syn_call_s5) && `SYNC(sbt_syn_ret_s5) && `SYNC(sbt_syn_kind_s5) &&
-      `SYNC(sbt_syn_taken_s5) && `SYNC(sbt_syn_start_s5) && `SYNC(sbt_syn_target_s5) &&
-      `SYNC(sbt_syn_fall_q_s5) && `SYNC(sbt_syn_priv_s5) && `SYNC(sbt_syn_ctx_s5) &&
-      `SYNC(sbt_syn_cause_s5) && `SYNC(sbt_syn_time_s5);
-  wire same_record_s6 = `SYNC(sbt_syn_taken_s6) && `SYNC(sbt_syn_point_s6) && `SYNC(sbt_syn_target_s6) &&
-      `SYNC(sbt_syn_priv_s6) && `SYNC(sbt_syn_ctx_s6) && `SYNC(sbt_syn_cause_s6) &&
-      `SYNC(sbt_syn_time_s6);
+  wire same_records =
+  `SYNC(sbt_syn_target_s2)
+  &&
+  `SYNC(sbt_syn_kind_s2)
+  &&
+  `SYNC(sbt_syn_taken_s2)
+  &&
+  `SYNC(sbt_syn_priv_s2)
+  &&
+  `SYNC(sbt_syn_ctx_s2)
+  &&
+  `SYNC(sbt_syn_cause_s2)
+  &&
+  `SYNC(sbt_syn_start_s3)
+  &&
+  `SYNC(sbt_syn_fall_s3)
+  &&
+  `SYNC(sbt_syn_target_s3)
+  &&
+  `SYNC(sbt_syn_kind_s3)
+  &&
+  `SYNC(sbt_syn_taken_s3)
+  &&
+  `SYNC(sbt_syn_priv_s3)
+  &&
+  `SYNC(sbt_syn_ctx_s3)
+  &&
+  `SYNC(sbt_syn_cause_s3)
+  &&
+  `SYNC(sbt_syn_start_s4)
+  &&
+  `SYNC(sbt_syn_fall_s4)
+  &&
+  `SYNC(sbt_syn_target_s4)
+  &&
+  `SYNC(sbt_syn_kind_s4)
+  &&
+  `SYNC(sbt_syn_taken_s4)
+  &&
+  `SYNC(sbt_syn_priv_s4)
+  &&
+  `SYNC(sbt_syn_ctx_s4)
+  &&
+  `SYNC(sbt_syn_cause_s4)
+  &&
+  `SYNC(sbt_syn_ctx_eq_s4)
+  &&
+  `SYNC(sbt_syn_last_eq_s4)
+  &&
+  `SYNC(sbt_syn_prev_eq_s4)
+  ;
+  wire same_record_s5 =
+  `SYNC(sbt_syn_call_s5)
+  &&
+  `SYNC(sbt_syn_ret_s5)
+  &&
+  `SYNC(sbt_syn_kind_s5)
+  &&
+  `SYNC(sbt_syn_taken_s5)
+  &&
+  `SYNC(sbt_syn_start_s5)
+  &&
+  `SYNC(sbt_syn_target_s5)
+  &&
+  `SYNC(sbt_syn_fall_q_s5)
+  &&
+  `SYNC(sbt_syn_priv_s5)
+  &&
+  `SYNC(sbt_syn_ctx_s5)
+  &&
+  `SYNC(sbt_syn_cause_s5)
+  &&
+  `SYNC(sbt_syn_time_s5)
+  ;
+  wire same_record_s6 =
+  `SYNC(sbt_syn_taken_s6)
+  &&
+  `SYNC(sbt_syn_point_s6)
+  &&
+  `SYNC(sbt_syn_target_s6)
+  &&
+  `SYNC(sbt_syn_priv_s6)
+  &&
+  `SYNC(sbt_syn_ctx_s6)
+  &&
+  `SYNC(sbt_syn_cause_s6)
+  &&
+  `SYNC(sbt_syn_time_s6)
+  ;
 
   // SYNC CONTROL STATE
-  wire same_control = `SYNC(sbt_syn_last_ctx_q) && `SYNC(sbt_syn_ctx_set_q) && `SYNC(sbt_syn_hold_s5) &&
-      `SYNC(sbt_syn_grp_s5) && `SYNC(sbt_syn_aligned_s5) && `SYNC(sbt_syn_flush_s5) &&
-      `SYNC(sbt_syn_rec_s5) && `SYNC(sbt_syn_trap_s5) && `SYNC(sbt_syn_bar_s5) &&
-      `SYNC(sbt_syn_reason_s5) && `SYNC(sbt_syn_per_state_q) && `SYNC(sbt_syn_per_skip_q) &&
-      `SYNC(sbt_syn_last_next_q) && `SYNC(sbt_syn_hold_s6) && `SYNC(sbt_syn_grp_s6) &&
-      `SYNC(sbt_syn_aligned_s6) && `SYNC(sbt_syn_flush_s6) && `SYNC(sbt_syn_barrier_s6) &&
-      `SYNC(sbt_syn_tcl_s6) && `SYNC(sbt_syn_branch_s6) && `SYNC(sbt_syn_jal_s6) &&
-      `SYNC(sbt_syn_jreset_s6);
+  wire same_control =
+  `SYNC(sbt_syn_last_ctx_q)
+  &&
+  `SYNC(sbt_syn_ctx_set_q)
+  &&
+  `SYNC(sbt_syn_hold_s5)
+  &&
+  `SYNC(sbt_syn_grp_s5)
+  &&
+  `SYNC(sbt_syn_aligned_s5)
+  &&
+  `SYNC(sbt_syn_flush_s5)
+  &&
+  `SYNC(sbt_syn_rec_s5)
+  &&
+  `SYNC(sbt_syn_trap_s5)
+  &&
+  `SYNC(sbt_syn_bar_s5)
+  &&
+  `SYNC(sbt_syn_reason_s5)
+  &&
+  `SYNC(sbt_syn_per_state_q)
+  &&
+  `SYNC(sbt_syn_per_skip_q)
+  &&
+  `SYNC(sbt_syn_last_next_q)
+  &&
+  `SYNC(sbt_syn_hold_s6)
+  &&
+  `SYNC(sbt_syn_grp_s6)
+  &&
+  `SYNC(sbt_syn_aligned_s6)
+  &&
+  `SYNC(sbt_syn_flush_s6)
+  &&
+  `SYNC(sbt_syn_barrier_s6)
+  &&
+  `SYNC(sbt_syn_tcl_s6)
+  &&
+  `SYNC(sbt_syn_branch_s6)
+  &&
+  `SYNC(sbt_syn_jal_s6)
+  &&
+  `SYNC(sbt_syn_jreset_s6)
+  ;
 
   // A fabric reset leaves different reasons in the two copies, always beside
   // a lane with no barrier, so a reason is compared under its barrier only.
@@ -207,20 +325,70 @@ module sbt_sync_m066_miter (
   end
 
   // COUNTERS
-  wire same_counters = `COUNT(sbt_syn_jcnt_q) && `COUNT(sbt_syn_neg_per_q) && `COUNT(sbt_syn_dist_q) &&
-      `COUNT(sbt_syn_pend_q) && `COUNT(sbt_syn_pend_set_q) && `COUNT(sbt_syn_ovf_cnt_q) &&
-      `COUNT(ovf_count_gray);
-  wire same_count_s7 = `COUNT(sbt_syn_hold_s7) && `COUNT(sbt_syn_grp_s7) && `COUNT(sbt_syn_aligned_s7) &&
-      `COUNT(sbt_syn_flush_s7) && `COUNT(sbt_syn_jlimit_s7) && `COUNT(sbt_syn_barrier_s7) &&
-      `COUNT(sbt_syn_align_s7) && `COUNT(sbt_syn_tcl_s7) && `COUNT(sbt_syn_jv_s7) &&
-      `COUNT(sbt_syn_bit_s7) && `COUNT(sbt_syn_tsel_s7) && `COUNT(sbt_syn_bp_push_s7);
-  wire same_count_data = `COUNT(sbt_syn_taken_s7) && `COUNT(sbt_syn_target0_s7) &&
-      `COUNT(sbt_syn_target1_s7) && `COUNT(sbt_syn_bp_addr_s7) && `COUNT(sbt_syn_bp_ctx_s7) &&
-      `COUNT(sbt_syn_bp_jcnt_s7) && `COUNT(sbt_syn_bp_cause_s7) && `COUNT(sbt_syn_bp_reason_s7) &&
-      `COUNT(sbt_syn_bp_priv_s7) && `COUNT(sbt_syn_time_s7);
+  wire same_counters =
+  `COUNT(sbt_syn_jcnt_q)
+  &&
+  `COUNT(sbt_syn_neg_per_q)
+  &&
+  `COUNT(sbt_syn_dist_q)
+  &&
+  `COUNT(sbt_syn_pend_q)
+  &&
+  `COUNT(sbt_syn_pend_set_q)
+  &&
+  `COUNT(sbt_syn_ovf_cnt_q)
+  &&
+  `COUNT(ovf_count_gray)
+  ;
+  wire same_count_s7 =
+  `COUNT(sbt_syn_hold_s7)
+  &&
+  `COUNT(sbt_syn_grp_s7)
+  &&
+  `COUNT(sbt_syn_aligned_s7)
+  &&
+  `COUNT(sbt_syn_flush_s7)
+  &&
+  `COUNT(sbt_syn_jlimit_s7)
+  &&
+  `COUNT(sbt_syn_barrier_s7)
+  &&
+  `COUNT(sbt_syn_align_s7)
+  &&
+  `COUNT(sbt_syn_tcl_s7)
+  &&
+  `COUNT(sbt_syn_jv_s7)
+  &&
+  `COUNT(sbt_syn_bit_s7)
+  &&
+  `COUNT(sbt_syn_tsel_s7)
+  &&
+  `COUNT(sbt_syn_bp_push_s7)
+  ;
+  wire same_count_data =
+  `COUNT(sbt_syn_taken_s7)
+  &&
+  `COUNT(sbt_syn_target0_s7)
+  &&
+  `COUNT(sbt_syn_target1_s7)
+  &&
+  `COUNT(sbt_syn_bp_addr_s7)
+  &&
+  `COUNT(sbt_syn_bp_ctx_s7)
+  &&
+  `COUNT(sbt_syn_bp_jcnt_s7)
+  &&
+  `COUNT(sbt_syn_bp_cause_s7)
+  &&
+  `COUNT(sbt_syn_bp_reason_s7)
+  &&
+  `COUNT(sbt_syn_bp_priv_s7)
+  &&
+  `COUNT(sbt_syn_time_s7)
+  ;
 
-`undef SYNC
-`undef COUNT
+  `undef SYNC
+  `undef COUNT
 
   // RESET AND START STATE
   // Both copies leave one core reset together. Flops without a reset power

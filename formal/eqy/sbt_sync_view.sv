@@ -34,6 +34,8 @@ module sbt_sync_view #(
     sbt_bmp_pmap_bits_s7,
     sbt_bmp_map_valid_s7,
     sbt_bmp_map_bits_s7,
+    sbt_itm_bare_s5,
+    sbt_itm_lane_items_s7,
     view_out
 );
 
@@ -51,7 +53,7 @@ module sbt_sync_view #(
   localparam LANE_REASON_W = SBT_LANES * 4;
   localparam LANE_TCL_W = SBT_LANES * 2;
   localparam LANE_MAP_W = SBT_LANES * SBT_MAP_W;
-  localparam VIEW_W = 11 * SBT_LANES + 3 * LANE_ADDR_W + 13 + LANE_TCL_W + LANE_PRIV_W + LANE_CTX_W +
+  localparam VIEW_W = 11 * SBT_LANES + 3 * LANE_ADDR_W + 14 + LANE_TCL_W + LANE_PRIV_W + LANE_CTX_W +
       LANE_CAUSE_W + SBT_TIME_W + SBT_ME_W + SBT_BQ_PUSH_W + SBT_LANES * SBT_BP_W + SBT_OVF_CNT_W;
 
   input wire clk_core;
@@ -85,11 +87,14 @@ module sbt_sync_view #(
   input wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s7;
   input wire [SBT_LANES-1:0] sbt_bmp_map_valid_s7;
   input wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
+  input wire sbt_itm_bare_s5;
+  input wire [SBT_LANES*SBT_DQ_PUSH_W-1:0] sbt_itm_lane_items_s7;
   output wire [VIEW_W-1:0] view_out;
 
   // SYNC CONTROL OUTPUTS
   wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   wire sbt_syn_per_charge_s5;
+  wire sbt_syn_dq_charge_s5;
   wire [SBT_LANES-1:0] sbt_syn_clear_s5;
   wire [SBT_LANES-1:0] sbt_syn_push_s5;
   wire [SBT_LANES-1:0] sbt_syn_pop_s5;
@@ -172,6 +177,7 @@ module sbt_sync_view #(
       .sbt_bmp_pmap_bits_s7(sbt_bmp_pmap_bits_s7),
       .sbt_bmp_map_valid_s7(sbt_bmp_map_valid_s7),
       .sbt_bmp_map_bits_s7(sbt_bmp_map_bits_s7),
+      .sbt_itm_lane_items_s7(sbt_itm_lane_items_s7),
       .sbt_syn_bar_s6(sbt_syn_bar_s6),
       .sbt_syn_bit_s6(sbt_syn_bit_s6),
       .sbt_syn_value_s7(sbt_syn_value_s7),
@@ -193,6 +199,7 @@ module sbt_sync_view #(
   assign view_out = {
     sbt_syn_ctx_new_s4,
     sbt_syn_per_charge_s5,
+    sbt_syn_dq_charge_s5,
     sbt_syn_clear_s5,
     sbt_syn_push_s5,
     sbt_syn_pop_s5,

@@ -13,6 +13,11 @@ module sbt_frontend (
     rt_priv,
     rt_context,
     rt_cause,
+    mr_valid,
+    mr_block,
+    mr_offset,
+    mr_store,
+    mr_addr,
     stall,
     trigger,
     time_count,
@@ -24,6 +29,7 @@ module sbt_frontend (
     cfg_ctx_value,
     cfg_ctx_mask,
     cfg_cmp_ctrl,
+    cfg_data,
     hart_enable,
     fabric_reset,
     fifo_free,
@@ -33,6 +39,9 @@ module sbt_frontend (
     bp_data,
     evq_take,
     bq_take,
+    dq_push,
+    dq_data,
+    dq_take,
     fe_idle,
     ovf_count_gray
 );
@@ -67,6 +76,11 @@ module sbt_frontend (
   input wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   input wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   input wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  input wire [SBT_MEM_LANES-1:0] mr_valid;
+  input wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  input wire [SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  input wire [SBT_MEM_LANES-1:0] mr_store;
+  input wire [SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
   output wire stall;
   output reg trigger;
   input wire [SBT_TIME_W-1:0] time_count;
@@ -78,6 +92,7 @@ module sbt_frontend (
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_value;
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_mask;
   input wire [2*SBT_CMP_CODE_W*SBT_CMP_ADDRS-1:0] cfg_cmp_ctrl;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire hart_enable;
   input wire fabric_reset;
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
@@ -87,6 +102,9 @@ module sbt_frontend (
   output reg [SBT_LANES*SBT_BP_W-1:0] bp_data;
   input wire evq_take;
   input wire bq_take;
+  output reg [SBT_DQ_PUSH_W-1:0] dq_push;
+  output reg [SBT_MEM_LANES*SBT_DE_W-1:0] dq_data;
+  input wire [SBT_DQ_PUSH_W-1:0] dq_take;
   output reg fe_idle;
   output wire [SBT_OVF_CNT_W-1:0] ovf_count_gray;
 
@@ -130,6 +148,8 @@ module sbt_frontend (
   wire [SBT_SYNC_PER_W-1:0] sbt_ing_sync_per;
   wire [SBT_CREDIT_W-1:0] sbt_ing_credits;
   wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits;
+  wire [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits;
+  wire [SBT_CFG_DMODE_W-1:0] sbt_ing_dmode;
   wire sbt_ing_busy;
 
   // FILTER
@@ -139,6 +159,7 @@ module sbt_frontend (
   // SYNC CONTROL
   wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   wire sbt_syn_per_charge_s5;
+  wire sbt_syn_dq_charge_s5;
   wire [SBT_LANES-1:0] sbt_syn_clear_s5;
   wire [SBT_LANES-1:0] sbt_syn_push_s5;
   wire [SBT_LANES-1:0] sbt_syn_pop_s5;
@@ -186,6 +207,14 @@ module sbt_frontend (
   wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
   wire sbt_bmp_empty;
 
+  // DATA ITEMS
+  wire [SBT_MEM_LANES-1:0] sbt_itm_sel_s4;
+  wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] sbt_itm_block_s4;
+  wire sbt_itm_bare_s5;
+  wire [SBT_LANES*SBT_DQ_PUSH_W-1:0] sbt_itm_lane_items_s7;
+  wire [SBT_DQ_PUSH_W-1:0] sbt_itm_dq_push_s7;
+  wire [SBT_MEM_LANES*SBT_DE_W-1:0] sbt_itm_dq_data_s7;
+
   // FABRIC RESET
   // The fabric reset is registered before any logic uses it, so the front
   // end clears a cycle after the queues do. The output pushes are also
@@ -217,13 +246,18 @@ module sbt_frontend (
       .cfg_sync_per         (cfg_sync_per),
       .cfg_stall_limit      (cfg_stall_limit),
       .cfg_ovf_space        (cfg_ovf_space),
+      .cfg_data             (cfg_data),
       .fifo_free            (fifo_free),
       .sbt_evq_take         (evq_take),
       .sbt_bq_take          (bq_take),
+      .sbt_dq_take          (dq_take),
+      .sbt_itm_sel_s4       (sbt_itm_sel_s4),
+      .sbt_itm_block_s4     (sbt_itm_block_s4),
       .sbt_flt_trace_s4     (sbt_flt_trace_s4),
       .sbt_flt_on_q         (sbt_flt_on_q),
       .sbt_syn_ctx_new_s4   (sbt_syn_ctx_new_s4),
       .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
+      .sbt_syn_dq_charge_s5 (sbt_syn_dq_charge_s5),
       .sbt_syn_release_s7   (sbt_syn_release_s7),
       .stall                (stall),
       .sbt_ing_valid_s1     (sbt_ing_valid_s1),
@@ -257,6 +291,8 @@ module sbt_frontend (
       .sbt_ing_sync_per     (sbt_ing_sync_per),
       .sbt_ing_credits      (sbt_ing_credits),
       .sbt_ing_bq_credits   (sbt_ing_bq_credits),
+      .sbt_ing_dq_credits   (sbt_ing_dq_credits),
+      .sbt_ing_dmode        (sbt_ing_dmode),
       .sbt_ing_busy         (sbt_ing_busy)
   );
 
@@ -307,11 +343,13 @@ module sbt_frontend (
       .sbt_ing_reason_s4(sbt_ing_reason_s4),
       .sbt_ing_ctx_set_s4(sbt_ing_ctx_set_s4),
       .sbt_ing_va(sbt_ing_va),
+      .sbt_itm_bare_s5(sbt_itm_bare_s5),
       .sbt_syn_grp_s7(sbt_syn_grp_s7),
       .sbt_syn_aligned_s7(sbt_syn_aligned_s7),
       .sbt_syn_pend_set_q(sbt_syn_pend_set_q),
       .sbt_syn_ctx_new_s4(sbt_syn_ctx_new_s4),
       .sbt_syn_per_charge_s5(sbt_syn_per_charge_s5),
+      .sbt_syn_dq_charge_s5(sbt_syn_dq_charge_s5),
       .sbt_syn_clear_s5(sbt_syn_clear_s5),
       .sbt_syn_push_s5(sbt_syn_push_s5),
       .sbt_syn_pop_s5(sbt_syn_pop_s5),
@@ -366,6 +404,7 @@ module sbt_frontend (
       .sbt_bmp_pmap_bits_s7(sbt_bmp_pmap_bits_s7),
       .sbt_bmp_map_valid_s7(sbt_bmp_map_valid_s7),
       .sbt_bmp_map_bits_s7(sbt_bmp_map_bits_s7),
+      .sbt_itm_lane_items_s7(sbt_itm_lane_items_s7),
       .sbt_syn_bar_s6(sbt_syn_bar_s6),
       .sbt_syn_bit_s6(sbt_syn_bit_s6),
       .sbt_syn_value_s7(sbt_syn_value_s7),
@@ -380,6 +419,28 @@ module sbt_frontend (
       .sbt_syn_release_s7(sbt_syn_release_s7),
       .sbt_syn_jcount_zero(sbt_syn_jcount_zero),
       .ovf_count_gray(ovf_count_gray)
+  );
+
+  sbt_items u_items (
+      .clk_core             (clk_core),
+      .rst_core_n           (rst_core_n),
+      .fabric_reset         (sbt_fe_reset_q),
+      .mr_valid             (mr_valid),
+      .mr_block             (mr_block),
+      .mr_offset            (mr_offset),
+      .mr_store             (mr_store),
+      .mr_addr              (mr_addr),
+      .sbt_ing_start_s1     (sbt_ing_start_s1),
+      .sbt_ing_dmode        (sbt_ing_dmode),
+      .sbt_ing_rec_s4       (sbt_ing_rec_s4),
+      .sbt_syn_hold_s6      (sbt_syn_hold_s6),
+      .sbt_syn_barrier_s6   (sbt_syn_barrier_s6),
+      .sbt_itm_sel_s4       (sbt_itm_sel_s4),
+      .sbt_itm_block_s4     (sbt_itm_block_s4),
+      .sbt_itm_bare_s5      (sbt_itm_bare_s5),
+      .sbt_itm_lane_items_s7(sbt_itm_lane_items_s7),
+      .sbt_itm_dq_push_s7   (sbt_itm_dq_push_s7),
+      .sbt_itm_dq_data_s7   (sbt_itm_dq_data_s7)
   );
 
   // The return stack and the map merger keep their own stage numbers, two
@@ -421,12 +482,15 @@ module sbt_frontend (
     if (!rst_core_n) begin
       me_push <= 1'b0;
       bp_push <= {SBT_BQ_PUSH_W{1'b0}};
+      dq_push <= {SBT_DQ_PUSH_W{1'b0}};
     end else if (fabric_reset || sbt_fe_reset_q) begin
       me_push <= 1'b0;
       bp_push <= {SBT_BQ_PUSH_W{1'b0}};
+      dq_push <= {SBT_DQ_PUSH_W{1'b0}};
     end else begin
       me_push <= sbt_fe_me_push_s7;
       bp_push <= sbt_fe_bp_push_s7;
+      dq_push <= sbt_itm_dq_push_s7;
     end
   end
 
@@ -443,6 +507,7 @@ module sbt_frontend (
   always @(posedge clk_core) begin
     me_entry <= sbt_fe_me_entry_s7;
     bp_data  <= sbt_fe_bp_data_s7;
+    dq_data  <= sbt_itm_dq_data_s7;
   end
 
   // IDLE STATUS
@@ -453,6 +518,7 @@ module sbt_frontend (
     end else begin
       fe_idle <= sbt_ing_credits == SBT_EVQ_DEPTH[SBT_CREDIT_W-1:0] &&
           sbt_ing_bq_credits == SBT_BQ_DEPTH[SBT_BQ_CREDIT_W-1:0] &&
+          sbt_ing_dq_credits == SBT_DQ_DEPTH[SBT_DQ_CREDIT_W-1:0] &&
           !sbt_syn_hold_s5 && !sbt_syn_hold_s6 && !sbt_syn_hold_s7 && !sbt_ing_busy &&
           sbt_bmp_empty && sbt_syn_jcount_zero;
     end

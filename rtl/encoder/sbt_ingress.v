@@ -19,13 +19,18 @@ module sbt_ingress (
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
+    cfg_data,
     fifo_free,
     sbt_evq_take,
     sbt_bq_take,
+    sbt_dq_take,
+    sbt_itm_sel_s4,
+    sbt_itm_block_s4,
     sbt_flt_trace_s4,
     sbt_flt_on_q,
     sbt_syn_ctx_new_s4,
     sbt_syn_per_charge_s5,
+    sbt_syn_dq_charge_s5,
     sbt_syn_release_s7,
     stall,
     sbt_ing_valid_s1,
@@ -59,6 +64,8 @@ module sbt_ingress (
     sbt_ing_sync_per,
     sbt_ing_credits,
     sbt_ing_bq_credits,
+    sbt_ing_dq_credits,
+    sbt_ing_dmode,
     sbt_ing_busy
 );
 
@@ -92,13 +99,21 @@ module sbt_ingress (
   input wire [SBT_SYNC_PER_W-1:0] cfg_sync_per;
   input wire [SBT_STALL_LIMIT_W-1:0] cfg_stall_limit;
   input wire [SBT_OVF_SPACE_W-1:0] cfg_ovf_space;
+  // Only the mode is read here, the table size is for the data unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SBT_FIFO_FREE_W-1:0] fifo_free;
   input wire sbt_evq_take;
   input wire sbt_bq_take;
+  input wire [SBT_DQ_PUSH_W-1:0] sbt_dq_take;
+  input wire [SBT_MEM_LANES-1:0] sbt_itm_sel_s4;
+  input wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] sbt_itm_block_s4;
   input wire [SBT_LANES-1:0] sbt_flt_trace_s4;
   input wire sbt_flt_on_q;
   input wire [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   input wire sbt_syn_per_charge_s5;
+  input wire sbt_syn_dq_charge_s5;
   input wire sbt_syn_release_s7;
   output wire stall;
   output reg [SBT_LANES-1:0] sbt_ing_valid_s1;
@@ -132,6 +147,8 @@ module sbt_ingress (
   output reg [SBT_SYNC_PER_W-1:0] sbt_ing_sync_per;
   output reg [SBT_CREDIT_W-1:0] sbt_ing_credits;
   output reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits;
+  output reg [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits;
+  output reg [SBT_CFG_DMODE_W-1:0] sbt_ing_dmode;
   output wire sbt_ing_busy;
 
   // RECORD STAGES
@@ -195,6 +212,15 @@ module sbt_ingress (
   wire [SBT_LANES-1:0] sbt_ing_barrier_lane_s4;
   wire [SBT_BQ_PUSH_W-1:0] sbt_ing_bq_charge_s4;
 
+  // DATA ITEMS
+  wire sbt_ing_dq_on;
+  reg [SBT_DQ_PUSH_W-1:0] sbt_ing_dq_items_s4;
+  wire [SBT_DQ_PUSH_W-1:0] sbt_ing_dq_demand_s4;
+  wire [SBT_DQ_PUSH_W-1:0] sbt_ing_dq_charge_s4;
+  wire sbt_ing_dq_credit_group;
+  wire sbt_ing_dq_credit_stop;
+  wire sbt_ing_dq_credit_ovf;
+
   // CREDITS
   reg [SBT_CREDIT_W-1:0] sbt_ing_credits_base;
   reg [SBT_CREDIT_W-1:0] sbt_ing_credits_taken;
@@ -202,6 +228,9 @@ module sbt_ingress (
   reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_taken;
   wire [SBT_CREDIT_W-1:0] sbt_ing_credits_next;
   wire [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_credits_next;
+  reg [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits_base;
+  reg [SBT_DQ_BANKS*SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits_taken;
+  reg [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_credits_next;
 
   // SAMPLED CONFIGURATION
   reg sbt_ing_stall_en;
@@ -213,6 +242,7 @@ module sbt_ingress (
   reg [SBT_PIPE_LANES_W-1:0] sbt_ing_pipe_lanes;
   reg [SBT_CREDIT_W-1:0] sbt_ing_main_floor;
   reg [SBT_BQ_CREDIT_W-1:0] sbt_ing_bq_floor;
+  reg [SBT_DQ_CREDIT_W-1:0] sbt_ing_dq_floor;
   reg sbt_ing_stall_q;
   reg sbt_ing_stall_block_q;
   reg [SBT_STALL_LIMIT_W-1:0] sbt_ing_stall_held_q;  // cycles high before this one
@@ -375,6 +405,23 @@ module sbt_ingress (
   // no credit, is never dropped and does not enter stage 5.
   assign sbt_ing_untraced_s4 = ~|sbt_ing_walk_rec_s4 & ~|sbt_ing_barrier_lane_s4;
 
+  // Data-queue demand, one entry an item of a traced block, or one count
+  // entry for a group with barriers and no item
+  assign sbt_ing_dq_on = sbt_ing_dmode != SBT_DMODE_OFF;
+
+  always @(*) begin : p_items
+    integer item;
+    sbt_ing_dq_items_s4 = {SBT_DQ_PUSH_W{1'b0}};
+    for (item = 0; item < SBT_MEM_LANES; item = item + 1) begin
+      sbt_ing_dq_items_s4 = sbt_ing_dq_items_s4 + {{(SBT_DQ_PUSH_W - 1) {1'b0}},
+          sbt_itm_sel_s4[item] &
+          sbt_ing_walk_rec_s4[sbt_itm_block_s4[item*SBT_MEM_BLOCK_W+:SBT_MEM_BLOCK_W]]};
+    end
+  end
+
+  assign sbt_ing_dq_demand_s4 = (sbt_ing_dq_items_s4 != {SBT_DQ_PUSH_W{1'b0}}) ?
+      sbt_ing_dq_items_s4 : {{(SBT_DQ_PUSH_W - 1) {1'b0}}, |sbt_ing_barrier_lane_s4};
+
   // ===========================================================================
   // STAGE 4 ADMISSION
   // ===========================================================================
@@ -383,15 +430,23 @@ module sbt_ingress (
   // held back for the periodic sync that stage 5 may add to it.
   assign sbt_ing_credit_group = sbt_ing_credits != {SBT_CREDIT_W{1'b0}} &&
       sbt_ing_bq_credits >= {{(SBT_BQ_CREDIT_W - SBT_BQ_PUSH_W) {1'b0}}, sbt_ing_bq_demand_s4} +
-      SBT_BQ_HOLD[SBT_BQ_CREDIT_W-1:0];
+      SBT_BQ_HOLD[SBT_BQ_CREDIT_W-1:0] && sbt_ing_dq_credit_group;
   assign sbt_ing_credit_stop = sbt_ing_credits != {SBT_CREDIT_W{1'b0}} &&
-      sbt_ing_bq_credits >= SBT_BQ_HOLD + 1;
+      sbt_ing_bq_credits >= SBT_BQ_HOLD + 1 && sbt_ing_dq_credit_stop;
   // In stall mode the marker also waits until both queues are above their
   // stall thresholds, so stall can again keep every group once it is taken.
   assign sbt_ing_credit_ovf = sbt_ing_credits >= SBT_OVF_CREDITS &&
       sbt_ing_bq_credits >= SBT_BQ_OVF_CREDITS &&
       (~sbt_ing_stall_en | (sbt_ing_credits > sbt_ing_main_floor &&
-                            sbt_ing_bq_credits > sbt_ing_bq_floor));
+                            sbt_ing_bq_credits > sbt_ing_bq_floor)) && sbt_ing_dq_credit_ovf;
+
+  // The data queue is checked only while the data mode is on.
+  assign sbt_ing_dq_credit_group = ~sbt_ing_dq_on |
+      (sbt_ing_dq_credits >= {{(SBT_DQ_CREDIT_W - SBT_DQ_PUSH_W) {1'b0}}, sbt_ing_dq_demand_s4} +
+       SBT_DQ_HOLD[SBT_DQ_CREDIT_W-1:0]);
+  assign sbt_ing_dq_credit_stop = ~sbt_ing_dq_on | sbt_ing_dq_credits >= SBT_DQ_HOLD + 1;
+  assign sbt_ing_dq_credit_ovf = ~sbt_ing_dq_on | (sbt_ing_dq_credits >= SBT_DQ_OVF_CREDITS &&
+      (~sbt_ing_stall_en | sbt_ing_dq_credits > sbt_ing_dq_floor));
   // The FIFO space is judged two cycles late, because the free count
   // arrives late in the cycle from outside the unit.
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -461,6 +516,10 @@ module sbt_ingress (
   assign sbt_ing_bq_charge_s4 = sbt_ing_grp_s4 ? sbt_ing_bq_demand_s4 :
       {{(SBT_BQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_s4 | (sbt_ing_stop_s4 & sbt_ing_open_q)} +
       {{(SBT_BQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_stop_s4};
+  // A marker with a barrier writes one count entry.
+  assign sbt_ing_dq_charge_s4 = ~sbt_ing_dq_on ? {SBT_DQ_PUSH_W{1'b0}} :
+      sbt_ing_grp_s4 ? sbt_ing_dq_demand_s4 :
+      {{(SBT_DQ_PUSH_W - 1) {1'b0}}, sbt_ing_ovf_s4 | (sbt_ing_stop_s4 & sbt_ing_open_q)};
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -534,6 +593,23 @@ module sbt_ingress (
     sbt_ing_bq_credits_taken = sbt_ing_bq_credits_base + 1'b1;
   end
 
+  // The data take is 0 to 4, and it selects one of five sums.
+  always @(*) begin : p_dq_credits
+    integer taken;
+    sbt_ing_dq_credits_base = sbt_ing_dq_credits -
+        {{(SBT_DQ_CREDIT_W - SBT_DQ_PUSH_W) {1'b0}}, sbt_ing_dq_charge_s4} -
+        {{(SBT_DQ_CREDIT_W - 1) {1'b0}}, sbt_syn_dq_charge_s5};
+    sbt_ing_dq_credits_next = sbt_ing_dq_credits_base;
+    for (taken = 1; taken <= SBT_DQ_BANKS; taken = taken + 1) begin
+      sbt_ing_dq_credits_taken[(taken-1)*SBT_DQ_CREDIT_W+:SBT_DQ_CREDIT_W] =
+          sbt_ing_dq_credits_base + taken[SBT_DQ_CREDIT_W-1:0];
+      if (sbt_dq_take == taken[SBT_DQ_PUSH_W-1:0]) begin
+        sbt_ing_dq_credits_next =
+            sbt_ing_dq_credits_taken[(taken-1)*SBT_DQ_CREDIT_W+:SBT_DQ_CREDIT_W];
+      end
+    end
+  end
+
   assign sbt_ing_credits_next = sbt_evq_take ? sbt_ing_credits_taken : sbt_ing_credits_base;
   assign sbt_ing_bq_credits_next = sbt_bq_take ? sbt_ing_bq_credits_taken : sbt_ing_bq_credits_base;
 
@@ -541,12 +617,15 @@ module sbt_ingress (
     if (!rst_core_n) begin
       sbt_ing_credits <= SBT_EVQ_DEPTH[SBT_CREDIT_W-1:0];
       sbt_ing_bq_credits <= SBT_BQ_DEPTH[SBT_BQ_CREDIT_W-1:0];
+      sbt_ing_dq_credits <= SBT_DQ_DEPTH[SBT_DQ_CREDIT_W-1:0];
     end else if (fabric_reset) begin
       sbt_ing_credits <= SBT_EVQ_DEPTH[SBT_CREDIT_W-1:0];
       sbt_ing_bq_credits <= SBT_BQ_DEPTH[SBT_BQ_CREDIT_W-1:0];
+      sbt_ing_dq_credits <= SBT_DQ_DEPTH[SBT_DQ_CREDIT_W-1:0];
     end else begin
       sbt_ing_credits <= sbt_ing_credits_next;
       sbt_ing_bq_credits <= sbt_ing_bq_credits_next;
+      sbt_ing_dq_credits <= sbt_ing_dq_credits_next;
     end
   end
 
@@ -563,6 +642,7 @@ module sbt_ingress (
       sbt_ing_sync_per <= SBT_RST_SYNC_PER[SBT_SYNC_PER_W-1:0];
       sbt_ing_stall_last <= SBT_RST_STALL_LIMIT[SBT_STALL_LIMIT_W-1:0] - 1'b1;
       sbt_ing_ovf_space <= SBT_RST_OVF_SPACE[SBT_OVF_SPACE_W-1:0];
+      sbt_ing_dmode <= SBT_DMODE_OFF;
     end else if (sbt_ing_en_rise_s4) begin
       case (cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH])
         SBT_VA_BITS_39: sbt_ing_va <= SBT_VA_39;
@@ -576,6 +656,7 @@ module sbt_ingress (
       sbt_ing_sync_per <= cfg_sync_per;
       sbt_ing_stall_last <= cfg_stall_limit - 1'b1;
       sbt_ing_ovf_space <= cfg_ovf_space;
+      sbt_ing_dmode <= cfg_data[SBT_CFG_DMODE_LSB+:SBT_CFG_DMODE_W];
     end
   end
 
@@ -607,6 +688,9 @@ module sbt_ingress (
         {{(SBT_CREDIT_W - SBT_PIPE_COUNT_W) {1'b0}}, sbt_ing_pipe_groups};
     sbt_ing_bq_floor = SBT_STALL_BQ_BASE[SBT_BQ_CREDIT_W-1:0] +
         {{(SBT_BQ_CREDIT_W - SBT_PIPE_LANES_W) {1'b0}}, sbt_ing_pipe_lanes};
+    sbt_ing_dq_floor = SBT_STALL_DQ_BASE[SBT_DQ_CREDIT_W-1:0] +
+        ({{(SBT_DQ_CREDIT_W - SBT_PIPE_COUNT_W) {1'b0}}, sbt_ing_pipe_groups} <<
+         SBT_DQ_FLOOR_SHIFT);
   end
 
   // Stall stays low during a drop, which only the overflow marker ends. The
@@ -614,7 +698,8 @@ module sbt_ingress (
   // conservative and keeps the back end's take off the stall flops.
   assign sbt_ing_stall_want = sbt_ing_session_q & sbt_ing_stall_en & ~sbt_ing_drop_q &
       ~fabric_reset &
-      (sbt_ing_credits_base < sbt_ing_main_floor || sbt_ing_bq_credits_base < sbt_ing_bq_floor);
+      (sbt_ing_credits_base < sbt_ing_main_floor || sbt_ing_bq_credits_base < sbt_ing_bq_floor ||
+       (sbt_ing_dq_on && sbt_ing_dq_credits_base < sbt_ing_dq_floor));
   // The run length counts from the registered stall, so the decision
   // reaches only the stall and block flops and not the counter.
   assign sbt_ing_stall_expire = sbt_ing_stall_q & (sbt_ing_stall_held_q == sbt_ing_stall_last);

@@ -23,11 +23,13 @@ module sbt_sync (
     sbt_ing_reason_s4,
     sbt_ing_ctx_set_s4,
     sbt_ing_va,
+    sbt_itm_bare_s5,
     sbt_syn_grp_s7,
     sbt_syn_aligned_s7,
     sbt_syn_pend_set_q,
     sbt_syn_ctx_new_s4,
     sbt_syn_per_charge_s5,
+    sbt_syn_dq_charge_s5,
     sbt_syn_clear_s5,
     sbt_syn_push_s5,
     sbt_syn_pop_s5,
@@ -89,11 +91,13 @@ module sbt_sync (
   input wire [LANE_REASON_W-1:0] sbt_ing_reason_s4;
   input wire [SBT_LANES-1:0] sbt_ing_ctx_set_s4;
   input wire [1:0] sbt_ing_va;
+  input wire sbt_itm_bare_s5;
   input wire sbt_syn_grp_s7;
   input wire sbt_syn_aligned_s7;
   input wire sbt_syn_pend_set_q;
   output reg [SBT_LANES-1:0] sbt_syn_ctx_new_s4;
   output reg sbt_syn_per_charge_s5;
+  output wire sbt_syn_dq_charge_s5;
   output reg [SBT_LANES-1:0] sbt_syn_clear_s5;
   output reg [SBT_LANES-1:0] sbt_syn_push_s5;
   output reg [SBT_LANES-1:0] sbt_syn_pop_s5;
@@ -490,6 +494,10 @@ module sbt_sync (
       end
     end
   end
+
+  // A periodic sync in a group that has neither an item nor a barrier adds
+  // a count entry, which takes the data credit held back at admission.
+  assign sbt_syn_dq_charge_s5 = sbt_syn_placed_s5 & sbt_itm_bare_s5 & ~|sbt_syn_bar_s5;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin

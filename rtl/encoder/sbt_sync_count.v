@@ -30,6 +30,7 @@ module sbt_sync_count (
     sbt_bmp_pmap_bits_s7,
     sbt_bmp_map_valid_s7,
     sbt_bmp_map_bits_s7,
+    sbt_itm_lane_items_s7,
     sbt_syn_bar_s6,
     sbt_syn_bit_s6,
     sbt_syn_value_s7,
@@ -93,6 +94,7 @@ module sbt_sync_count (
   input wire [LANE_MAP_W-1:0] sbt_bmp_pmap_bits_s7;
   input wire [SBT_LANES-1:0] sbt_bmp_map_valid_s7;
   input wire [LANE_MAP_W-1:0] sbt_bmp_map_bits_s7;
+  input wire [SBT_LANES*SBT_DQ_PUSH_W-1:0] sbt_itm_lane_items_s7;
   output reg [SBT_LANES-1:0] sbt_syn_bar_s6;
   output reg [SBT_LANES-1:0] sbt_syn_bit_s6;
   output reg [SBT_LANES-1:0] sbt_syn_value_s7;
@@ -383,6 +385,12 @@ module sbt_sync_count (
       end else begin
         sbt_syn_after_s7 = sbt_syn_after_s7 + {2'b00, sbt_syn_lane_pkt_s7};
       end
+
+      // Each traced item counts as a packet behind its lane's barrier.
+      sbt_syn_total_s7 = sbt_syn_total_s7 +
+          {2'b00, sbt_itm_lane_items_s7[lane*SBT_DQ_PUSH_W+:SBT_DQ_PUSH_W]};
+      sbt_syn_after_s7 = sbt_syn_after_s7 +
+          {2'b00, sbt_itm_lane_items_s7[lane*SBT_DQ_PUSH_W+:SBT_DQ_PUSH_W]};
     end
   end
 

@@ -29,6 +29,15 @@ localparam SBT_PIPE_LANES_W = 4;
 localparam SBT_STALL_MAIN_BASE = SBT_STALL_LATENCY + 1;
 localparam SBT_STALL_BQ_BASE = (SBT_STALL_LATENCY + 1) * SBT_LANES + 2 * SBT_BQ_HOLD;
 
+// DATA QUEUE CREDITS
+// A group writes one entry an item, or one count entry when it has barriers
+// and no item. The stall threshold counts four entries a group.
+localparam SBT_DQ_CREDIT_W = 7;
+localparam SBT_DQ_HOLD = 1;  // kept back at admission for a periodic sync
+localparam SBT_DQ_OVF_CREDITS = 1 + SBT_DQ_HOLD + SBT_MEM_LANES;
+localparam SBT_STALL_DQ_BASE = (SBT_STALL_LATENCY + 1) * SBT_MEM_LANES + 2 * SBT_DQ_HOLD;
+localparam SBT_DQ_FLOOR_SHIFT = 2;  // four entries for each group in stages 1 to 3
+
 // RETURN STACK
 localparam SBT_RAS_ENTRIES = 32;
 localparam SBT_RAS_PTR_W = 5;

@@ -54,6 +54,15 @@ module tb_sbt_frontend;
   logic [7:0] fifo_free = 8'd128;
   logic evq_take = 1'b0;
   logic bq_take = 1'b0;
+  logic [3:0] mr_valid = '0;
+  logic [7:0] mr_block = '0;
+  logic [19:0] mr_offset = '0;
+  logic [3:0] mr_store = '0;
+  logic [255:0] mr_addr = '0;
+  logic [6:0] cfg_data = '0;
+  logic [2:0] dq_take = '0;
+  wire [2:0] dq_push;
+  wire [4*SBT_DE_W-1:0] dq_data;
   wire stall;
   wire trigger;
   wire me_push;
@@ -95,6 +104,23 @@ module tb_sbt_frontend;
     logic [3:0]  reason;
     logic [1:0]  priv;
   } payload_t;
+
+  typedef struct {
+    logic [1:0]  block;
+    logic [4:0]  offset;
+    bit          store;
+    logic [63:0] addr;
+  } item_t;
+
+  function automatic item_t access (logic [1:0] block, logic [4:0] offset, bit store,
+                                    logic [63:0] addr);
+    item_t result;
+    result.block  = block;
+    result.offset = offset;
+    result.store  = store;
+    result.addr   = addr;
+    return result;
+  endfunction
 
   function automatic record_t block(logic [63:0] start, logic [5:0] size, logic [3:0] kind,
                                     logic taken, logic [63:0] target, logic [1:0] priv,
@@ -236,6 +262,90 @@ module tb_sbt_frontend;
     payload_count++;
   endtask
 
+  // DATA ENTRIES
+  // The reference forms the entries from the rules of the data queue: one
+  // entry a traced item of a kind the mode selects, in program order. A
+  // lane's barrier goes ahead of its items, so an entry counts the barrier
+  // lanes after the previous item's block up to its own, and the last entry
+  // also counts those behind it. A group with barriers and no item writes
+  // one count entry.
+  logic [SBT_DE_W-1:0] expected_data[$];
+  item_t next_items[$];
+  bit loose_data;
+  int data_count;
+  int loose_data_entries;
+
+  task automatic expect_data(record_t records[$], item_t items[$], logic [3:0] traced,
+                             logic [3:0] barriers, logic [1:0] mode);
+    logic [SBT_DE_W-1:0] entry;
+    logic [63:0] pc;
+    int first = 0;
+    int written = 0;
+    int behind = 0;
+    foreach (items[index]) begin
+      int ahead = 0;
+      if (!traced[items[index].block]) continue;
+      if (items[index].store ? !mode[1] : !mode[0]) continue;
+      for (int lane = first; lane <= int'(items[index].block); lane++)
+      ahead += int'(barriers[lane]);
+      pc = records[items[index].block].start + 64'(items[index].offset);
+      entry = '0;
+      entry[SBT_DE_ADDR+:64] = items[index].addr;
+      entry[SBT_DE_INDEX+:4] = pc[4:1];
+      entry[SBT_DE_ITEM] = 1'b1;
+      entry[SBT_DE_BEFORE+:3] = 3'(ahead);
+      expected_data.push_back(entry);
+      first = int'(items[index].block) + 1;
+      written++;
+    end
+    for (int lane = first; lane < Lanes; lane++) behind += int'(barriers[lane]);
+    if (written == 0 && behind != 0) begin
+      entry = '0;
+      entry[SBT_DE_AFTER+:3] = 3'(behind);
+      expected_data.push_back(entry);
+    end else if (written != 0) begin
+      expected_data[$][SBT_DE_AFTER+:3] = 3'(behind);
+    end
+  endtask
+
+  // A marker or a group without records that writes n barriers
+  task automatic expect_count_entry(int barriers);
+    logic [SBT_DE_W-1:0] entry;
+    entry = '0;
+    entry[SBT_DE_AFTER+:3] = 3'(barriers);
+    expected_data.push_back(entry);
+  endtask
+
+  // The address and index of a count entry carry nothing.
+  task automatic check_data(logic [SBT_DE_W-1:0] observed);
+    logic [SBT_DE_W-1:0] expected;
+    logic [SBT_DE_W-1:0] mask;
+    checks++;
+    if (expected_data.size() == 0) begin
+      fail($sformatf("unexpected data entry %h", observed));
+      return;
+    end
+    expected = expected_data.pop_front();
+    mask = '1;
+    if (!expected[SBT_DE_ITEM]) mask[SBT_DE_INDEX+:4] = '0;
+    if (!expected[SBT_DE_ITEM]) mask[SBT_DE_ADDR+:64] = '0;
+    if ((observed & mask) !== (expected & mask)) begin
+      fail($sformatf(
+           "data entry %0d\n  expected item %0d addr %h index %0d before %0d after %0d",
+           data_count,
+           expected[SBT_DE_ITEM],
+           expected[SBT_DE_ADDR+:64],
+           expected[SBT_DE_INDEX+:4],
+           expected[SBT_DE_BEFORE+:3],
+           expected[SBT_DE_AFTER+:3]
+           ));
+      $display("  observed item %0d addr %h index %0d before %0d after %0d", observed[SBT_DE_ITEM],
+               observed[SBT_DE_ADDR+:64], observed[SBT_DE_INDEX+:4], observed[SBT_DE_BEFORE+:3],
+               observed[SBT_DE_AFTER+:3]);
+    end
+    data_count++;
+  endtask
+
   // CYCLE
   // Outputs are read in the middle of the cycle in which the queues write
   // them. A take follows the queue's occupancy, so it never runs ahead of
@@ -259,6 +369,11 @@ module tb_sbt_frontend;
   bit honour_stall;
   int stall_age;
   int longest_stall;
+  int data_fill;
+  int data_rate = SBT_DQ_BANKS;
+  bit data_drain = 1'b1;
+  int data_pop;
+  int data_pop_late;
 
   task automatic step(record_t records[$]);
     @(negedge clk_core);
@@ -266,6 +381,7 @@ module tb_sbt_frontend;
     stall_age = stall ? stall_age + 1 : 0;
     if (stall_age > longest_stall) longest_stall = stall_age;
     if (honour_stall && stall_age > 2) records.delete();
+    if (records.size() == 0) next_items.delete();
     if (loose) begin
       loose_entries += int'(me_push);
       loose_payloads += int'(bp_push);
@@ -276,9 +392,19 @@ module tb_sbt_frontend;
       end
     end
     if (stall && !stall_mode) fail("stall raised without stall mode");
+    checks++;
+    if (dq_push > 3'd4) fail($sformatf("%0d data entries in one cycle", dq_push));
+    if (loose_data) begin
+      loose_data_entries += int'(dq_push);
+    end else begin
+      for (int slot = 0; slot < int'(dq_push) && slot < SBT_DQ_BANKS; slot++) begin
+        check_data(dq_data[slot*SBT_DE_W+:SBT_DE_W]);
+      end
+    end
 
     // The front end is idle only once every entry it wrote is taken back.
     if (fe_idle && (main_fill != 0 || barrier_fill != 0 || evq_take || bq_take)) idle_while_held++;
+    if (fe_idle && (data_fill != 0 || dq_take != 0)) idle_while_held++;
 
     main_pop = drain && main_fill > 0 && main_pops_left != 0;
     barrier_pop = drain && barrier_fill > 0 && barrier_pops_left != 0;
@@ -294,6 +420,12 @@ module tb_sbt_frontend;
     if (main_fill > SBT_EVQ_DEPTH) fail($sformatf("main queue holds %0d entries", main_fill));
     if (barrier_fill > SBT_BQ_DEPTH)
       fail($sformatf("barrier queue holds %0d payloads", barrier_fill));
+
+    data_pop = data_drain ? ((data_fill < data_rate) ? data_fill : data_rate) : 0;
+    dq_take = 3'(late_takes ? data_pop_late : data_pop);
+    data_pop_late = data_pop;
+    data_fill += int'(dq_push) - data_pop;
+    if (data_fill > SBT_DQ_DEPTH) fail($sformatf("data queue holds %0d entries", data_fill));
 
     // The timestamp is taken as the group leaves admission, four cycles on.
     time_count = time_count + 1;
@@ -319,6 +451,19 @@ module tb_sbt_frontend;
       rt_context[lane*32+:32] = records[lane].context_id;
       rt_cause[lane*7+:7] = records[lane].cause;
     end
+    mr_valid  = '0;
+    mr_block  = '0;
+    mr_offset = '0;
+    mr_store  = '0;
+    mr_addr   = '0;
+    foreach (next_items[index]) begin
+      mr_valid[index] = 1'b1;
+      mr_block[index*2+:2] = next_items[index].block;
+      mr_offset[index*5+:5] = next_items[index].offset;
+      mr_store[index] = next_items[index].store;
+      mr_addr[index*64+:64] = next_items[index].addr;
+    end
+    next_items.delete();
   endtask
 
   task automatic idle(int cycles);
@@ -327,7 +472,8 @@ module tb_sbt_frontend;
   endtask
 
   task automatic enable(logic [6:0] va, int bmap, int ras, logic [3:0] priv_mask = 4'hf,
-                        bit stall_enable = 1'b0);
+                        bit stall_enable = 1'b0, logic [6:0] data_config = '0);
+    cfg_data = data_config;
     cfg_hart = '0;
     cfg_hart[6:0] = va;
     cfg_hart[12:7] = 6'(bmap);
@@ -352,6 +498,10 @@ module tb_sbt_frontend;
     if (expected_payloads.size() != 0) begin
       fail($sformatf("%s: %0d payloads never written", name, expected_payloads.size()));
       expected_payloads.delete();
+    end
+    if (expected_data.size() != 0) begin
+      fail($sformatf("%s: %0d data entries never written", name, expected_data.size()));
+      expected_data.delete();
     end
     if (scenario_errors == 0) begin
       passed++;
@@ -492,6 +642,9 @@ module tb_sbt_frontend;
 
   task automatic finish_loose(string name);
     loose = 1'b0;
+    loose_data = 1'b0;
+    data_rate = SBT_DQ_BANKS;
+    data_drain = 1'b1;
     late_takes = 1'b0;
     stall_mode = 1'b0;
     honour_stall = 1'b0;
@@ -1036,6 +1189,212 @@ module tb_sbt_frontend;
     finish_loose("stall with late takes and two traps a group drops nothing");
   endtask
 
+  // DATA TRACE
+  // Main entries and payloads are counted, and every data entry is checked
+  // against the reference. The traced blocks and the barrier lanes of each
+  // group follow from the filter and the packet order in a group. The table
+  // size is 16 throughout, because the front end only passes it on.
+  task automatic start_data(logic [1:0] mode, logic [3:0] priv_mask = 4'hf,
+                            bit stall_enable = 1'b0);
+    enable(Va48, 32, 0, priv_mask, stall_enable, 7'h40 | 7'(mode));
+    loose = 1'b1;
+  endtask
+
+  task automatic data_step(record_t records[$], item_t items[$], logic [3:0] traced,
+                           logic [3:0] barriers, logic [1:0] mode);
+    next_items = items;
+    step(records);
+    expect_data(records, items, traced, barriers, mode);
+  endtask
+
+  // The disable's STOP writes one count entry.
+  task automatic finish_data(string name);
+    expect_count_entry(1);
+    disable_hart();
+    finish_loose(name);
+  endtask
+
+  // A trap record between two blocks with items. The trap record has none,
+  // and the handler block's items count the TRAP ahead of them.
+  task automatic data_trap();
+    record_t group[$];
+    item_t   items[$];
+    start_data(2'd3);
+    group = '{
+        block(64'h1000, 6'd16, KindNone, 1'b0, '0, 2'd0, 32'h5),
+        trap(64'h1010, 64'h8000, 7'h08, 2'd3, 32'h5),
+        block(64'h8000, 6'd8, KindNone, 1'b0, '0, 2'd3, 32'h5)
+    };
+    items = '{
+        access (2'd0, 5'd4, 1'b0, 64'h7000_0010),
+        access (2'd0, 5'd10, 1'b1, 64'h7000_0020),
+        access (2'd2, 5'd0, 1'b0, 64'hffff_9000_0000_0000),
+        access (2'd2, 5'd6, 1'b1, 64'h9000_0008)
+    };
+    data_step(group, items, 4'b0101, 4'b0011, 2'd3);
+    finish_data("data items on both sides of a trap");
+  endtask
+
+  // User-only filter. The kernel block ends the trace with a STOP, its items
+  // are dropped, and the next user block opens it again with a SYNC.
+  task automatic data_untraced();
+    record_t group[$];
+    item_t   items[$];
+    start_data(2'd3, 4'b0001);
+    group = '{
+        block(64'h2000, 6'd8, KindJump, 1'b0, 64'h3000, 2'd0, 32'h6),
+        block(64'h3000, 6'd8, KindReturn, 1'b0, 64'h2008, 2'd1, 32'h6),
+        block(64'h2008, 6'd12, KindNone, 1'b0, '0, 2'd0, 32'h6)
+    };
+    items = '{
+        access (2'd0, 5'd2, 1'b0, 64'h1_0000),
+        access (2'd1, 5'd0, 1'b0, 64'h2_0000),
+        access (2'd1, 5'd4, 1'b1, 64'h3_0000),
+        access (2'd2, 5'd8, 1'b1, 64'h4_0000)
+    };
+    data_step(group, items, 4'b0101, 4'b0111, 2'd3);
+    group = '{block(64'h3000, 6'd4, KindNone, 1'b0, '0, 2'd1, 32'h6)};
+    items = '{access (2'd0, 5'd0, 1'b0, 64'h5_0000)};
+    data_step(group, items, 4'b0000, 4'b0001, 2'd3);
+    disable_hart();
+    finish_loose("data items of an untraced block are dropped");
+  endtask
+
+  // The same groups traced for loads only and for stores only
+  task automatic data_kinds(logic [1:0] mode, string name);
+    record_t group[$];
+    item_t   items[$];
+    start_data(mode);
+    group = '{block(64'h4000, 6'd16, KindNone, 1'b0, '0, 2'd0, 32'h7)};
+    items = '{
+        access (2'd0, 5'd0, 1'b0, 64'h100),
+        access (2'd0, 5'd4, 1'b1, 64'h200),
+        access (2'd0, 5'd8, 1'b0, 64'h300),
+        access (2'd0, 5'd12, 1'b1, 64'h400)
+    };
+    data_step(group, items, 4'b0001, 4'b0001, mode);
+    group = '{block(64'h4010, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h7)};
+    items = '{access (2'd0, 5'd2, 1'b1, 64'h500)};
+    data_step(group, items, 4'b0001, 4'b0000, mode);
+    group = '{
+        block(64'h4018, 6'd8, KindBranch, 1'b1, 64'h4030, 2'd0, 32'h7),
+        block(64'h4030, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h7)
+    };
+    items = '{
+        access (2'd0, 5'd6, 1'b0, 64'h600),
+        access (2'd1, 5'd0, 1'b1, 64'h700),
+        access (2'd1, 5'd2, 1'b0, 64'h800)
+    };
+    data_step(group, items, 4'b0011, 4'b0000, mode);
+    finish_data(name);
+  endtask
+
+  // A context change and a trap record, each in a group with no item,
+  // write one count entry.
+  task automatic data_bare_barriers();
+    record_t group[$];
+    item_t   items[$];
+    item_t   none [$];
+    start_data(2'd3);
+    group = '{block(64'h5000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h10)};
+    items = '{access (2'd0, 5'd4, 1'b0, 64'h8_0000)};
+    data_step(group, items, 4'b0001, 4'b0001, 2'd3);
+    group = '{block(64'h5008, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h11)};
+    data_step(group, none, 4'b0001, 4'b0001, 2'd3);
+    group = '{trap(64'h5010, 64'h9000, 7'h08, 2'd3, 32'h11)};
+    data_step(group, none, 4'b0000, 4'b0001, 2'd3);
+    group = '{block(64'h9000, 6'd8, KindNone, 1'b0, '0, 2'd3, 32'h11)};
+    items = '{access (2'd0, 5'd2, 1'b1, 64'h8_0040)};
+    data_step(group, items, 4'b0001, 4'b0000, 2'd3);
+    finish_data("groups with barriers and no item write a count entry");
+  endtask
+
+  // The data queue is not drained, so 15 groups of four loads fill it with
+  // one credit held back, and the next three are dropped. Once it drains,
+  // the overflow marker writes its count entry and the recovery group's
+  // loads follow its SYNC.
+  task automatic data_overflow();
+    record_t group[$];
+    item_t items[$];
+    logic [63:0] base;
+    int drops_before;
+    int marks_before;
+    start_data(2'd1);
+    drops_before = drops;
+    marks_before = ovf_marks;
+    data_drain   = 1'b0;
+    for (int index = 0; index < 18; index++) begin
+      base = 64'h10_0000 + 64'(index) * 64'h10;
+      group = '{block(base, 6'd16, KindNone, 1'b0, '0, 2'd0, 32'h8)};
+      items = '{
+          access (2'd0, 5'd0, 1'b0, 64'h20_0000 + 64'(index)),
+          access (2'd0, 5'd4, 1'b0, 64'h30_0000 + 64'(index)),
+          access (2'd0, 5'd8, 1'b0, 64'h40_0000 + 64'(index)),
+          access (2'd0, 5'd12, 1'b0, 64'h50_0000 + 64'(index))
+      };
+      next_items = items;
+      step(group);
+      if (index < 15) expect_data(group, items, 4'b0001, (index == 0) ? 4'b0001 : 4'b0000, 2'd1);
+    end
+    idle(8);
+    expect_count("groups dropped at a full data queue", drops - drops_before, 3);
+    expect_count("data entries held", data_fill, 60);
+    expect_count_entry(1);
+    data_drain = 1'b1;
+    idle(30);
+    expect_count("overflow markers", ovf_marks - marks_before, 1);
+    group = '{block(64'h11_0000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h8)};
+    items = '{access (2'd0, 5'd0, 1'b0, 64'h60_0000), access (2'd0, 5'd4, 1'b1, 64'h60_0008)};
+    data_step(group, items, 4'b0001, 4'b0001, 2'd1);
+    finish_data("data queue overflow and loads in the recovery group");
+  endtask
+
+  // Stall mode with a trap record and loads in every group. The main and
+  // barrier queues drain a group a cycle, but the data queue takes one entry
+  // a cycle against four written, so it is the limit. No group may be
+  // dropped before STALL_LIMIT.
+  task automatic data_stall();
+    record_t group[$];
+    logic [63:0] base;
+    int drops_before;
+    cfg_stall_limit = 16'd600;
+    start_data(2'd3, 4'hf, 1'b1);
+    stall_mode = 1'b1;
+    honour_stall = 1'b1;
+    late_takes = 1'b1;
+    loose_data = 1'b1;
+    longest_stall = 0;
+    data_rate = 1;
+    drops_before = drops;
+    for (int index = 0; index < 300; index++) begin
+      base = 64'h80_0000 + 64'(index) * 64'h100;
+      group = '{
+          block(base, 6'd16, KindNone, 1'b0, '0, 2'd0, 32'h9),
+          trap(base + 64'h10, base + 64'h80, 7'h08, 2'd3, 32'h9),
+          block(base + 64'h80, 6'd8, KindNone, 1'b0, '0, 2'd3, 32'h9)
+      };
+      next_items = '{
+          access (2'd0, 5'd0, 1'b0, base + 64'h1000),
+          access (2'd0, 5'd4, 1'b0, base + 64'h2000),
+          access (2'd0, 5'd8, 1'b0, base + 64'h3000),
+          access (2'd2, 5'd4, 1'b1, base + 64'h4000)
+      };
+      step(group);
+    end
+    checks++;
+    if (longest_stall == 0) fail("stall never rose with the data queue as the limit");
+    checks++;
+    if (longest_stall >= 600) fail("stall reached the limit, so the case proves nothing");
+    expect_count("groups dropped while the stall held", drops - drops_before, 0);
+    data_rate = SBT_DQ_BANKS;
+    idle(120);
+    disable_hart();
+    idle(20);
+    checks++;
+    if (loose_data_entries == 0) fail("no data entries written in stall mode");
+    finish_loose("stall with the data queue as the limit drops nothing");
+  endtask
+
   initial begin
     repeat (3) @(negedge clk_core);
     rst_core_n = 1'b1;
@@ -1060,6 +1419,13 @@ module tb_sbt_frontend;
     late_takes_barrier_full();
     late_takes_empty_end();
     late_takes_stall();
+    data_trap();
+    data_untraced();
+    data_kinds(2'd1, "loads only");
+    data_kinds(2'd2, "stores only");
+    data_bare_barriers();
+    data_overflow();
+    data_stall();
 
     idle(40);
     checks++;

@@ -4,7 +4,7 @@ JOBS ?= 2
 
 UNIT_FRONTEND_DIR := $(BUILD_DIR)/unit/frontend
 UNIT_FRONTEND_RTL := rtl/encoder/sbt_ingress.v rtl/encoder/sbt_filter.v rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v \
-  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_frontend.v
+  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_items.v rtl/encoder/sbt_frontend.v
 UNIT_FRONTEND_SRC := dv/unit/frontend/tb_sbt_frontend.sv dv/sva/sbt_frontend_sva.sv $(UNIT_FRONTEND_RTL)
 
 .PHONY: unit-frontend
