@@ -273,6 +273,110 @@ module sbt_backend_sva (
 
 endmodule
 
+// DATA PACKET CHECKER
+module sbt_data_path_sva #(
+    parameter int ENTRY_W = 77,
+    parameter int DEPTH   = 16
+) (
+    input logic clk_core,
+    input logic rst_core_n,
+    input logic fabric_reset,
+    input logic be_clear,
+    input logic [2:0] dp_push,
+    input logic [4*ENTRY_W-1:0] dp_data,
+    input logic [4:0] queue_count,
+    input logic [1:0] queue_pop,
+    input logic data_on,
+    input logic token_take,
+    input logic barrier_done,
+    input logic data_grant,
+    input logic [127:0] data_beat,
+    input logic [4:0] data_count
+);
+
+  localparam int LEN_LSB = 72;
+  localparam int TOKEN_BIT = 76;
+
+  default clocking cb @(posedge clk_core);
+  endclocking
+  default disable iff (!rst_core_n || fabric_reset || be_clear);
+
+  // Credits of the output queue
+  data_queue_no_overrun :
+  assert property (32'(queue_count) + 32'(dp_push) - 32'(queue_pop) <= DEPTH);
+  data_queue_pop_held :
+  assert property ({3'b000, queue_pop} <= queue_count);
+
+  // Token k before barrier k, and nothing past token k before barrier k
+  int unsigned tokens_taken;
+  int unsigned barriers_written;
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      tokens_taken <= 0;
+      barriers_written <= 0;
+    end else if (fabric_reset || be_clear) begin
+      tokens_taken <= 0;
+      barriers_written <= 0;
+    end else begin
+      if (token_take) tokens_taken <= tokens_taken + 1;
+      if (barrier_done && data_on) barriers_written <= barriers_written + 1;
+    end
+  end
+
+  token_before_barrier :
+  assert property (barrier_done && data_on |-> tokens_taken == barriers_written + 1);
+  nothing_past_token :
+  assert property (queue_pop != 2'd0 |-> tokens_taken == barriers_written);
+  token_only_with_data :
+  assert property (token_take |-> data_on);
+
+  cover_barrier_after_token :
+  cover property (barrier_done && data_on);
+  cover_data_beat :
+  cover property (data_grant && data_count > 5'd8);
+
+  // Every data byte pushed leaves in a data beat once, in order
+  byte unsigned expected_q[$];
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n || fabric_reset || be_clear) begin
+      expected_q.delete();
+    end else begin
+      if (data_grant) begin
+        for (int i = 0; i < int'(data_count); i++) begin
+          data_beat_matches :
+          assert (expected_q.size() != 0 && expected_q[0] == data_beat[i*8+:8])
+          else $error("data byte %02h leaves the former out of order", data_beat[i*8+:8]);
+          if (expected_q.size() != 0) void'(expected_q.pop_front());
+        end
+      end
+      for (int e = 0; e < int'(dp_push); e++) begin
+        if (!dp_data[e*ENTRY_W+TOKEN_BIT]) begin
+          for (int i = 0; i < int'(dp_data[e*ENTRY_W+LEN_LSB+:4]); i++)
+          expected_q.push_back(dp_data[e*ENTRY_W+i*8+:8]);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind sbt_enc_back sbt_data_path_sva u_data_path_sva (
+    .clk_core(clk_core),
+    .rst_core_n(rst_core_n),
+    .fabric_reset(fabric_reset),
+    .be_clear(sbt_eb_clear_q),
+    .dp_push(dp_push),
+    .dp_data(dp_data),
+    .queue_count(sbt_eb_dp_count),
+    .queue_pop(sbt_eb_dp_pop),
+    .data_on(u_backend.u_former.sbt_former_data_on),
+    .token_take(u_backend.u_former.sbt_former_token_take),
+    .barrier_done(u_backend.u_former.sbt_former_bar_done),
+    .data_grant(u_backend.u_former.sbt_former_data_grant),
+    .data_beat(u_backend.u_former.sbt_former_data_beat_q),
+    .data_count(u_backend.u_former.sbt_former_data_count_q)
+);
+
 // The back-end unit bench replaces the former with a recorder of the same
 // name, so this checker is bound at the unit that holds the real one.
 bind sbt_enc_back sbt_former_sva u_former_sva (

@@ -149,7 +149,7 @@ FORMAL_TARGETS += formal-miter-m100 formal-miter-m102
 # flops without a reset power up alike in both. The induction asserts every
 # register equal in both copies, or equal under the valid bit it is read
 # with, so one step closes it.
-FORMAL_MITER_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
+FORMAL_MITER_BACKEND_RTL := rtl/encoder/sbt_backend.v rtl/encoder/sbt_trim.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
   rtl/encoder/sbt_former.v rtl/encoder/sbt_packer.v
 
 # M040 is proved in two tasks. The cache task shows that the cache reads the
@@ -296,7 +296,7 @@ FORMAL_TARGETS += formal-miter-m074 formal-miter-m075 formal-miter-m085-unit
 FORMAL_MITER_M085_DIR := $(FORMAL_EQY_DIR)/miter-m085
 FORMAL_MITER_M085_RTL := rtl/lib/sbt_sync_cell.v rtl/encoder/sbt_timebase.v rtl/encoder/sbt_frontend.v \
   rtl/encoder/sbt_ingress.v rtl/encoder/sbt_filter.v rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v \
-  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_bq.v rtl/lib/sbt_ram_rf.v \
+  rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v rtl/encoder/sbt_items.v rtl/encoder/sbt_bq.v rtl/lib/sbt_ram_rf.v \
   rtl/lib/sim/fakeregfile_64x64.v
 FORMAL_MITER_M085_SRC := formal/eqy/sbt_frontend_m085.sby formal/eqy/sbt_frontend_m085_miter.sv \
   formal/eqy/sbt_frontend_m085_pairs.py

@@ -16,7 +16,7 @@ read_slang sbt_jtc.v sbt_jtc_lookup_miter.sv --top sbt_jtc_lookup_miter
 prep -top sbt_jtc_lookup_miter
 --
 backend:
-read_slang --blackboxed-module sbt_jtc --blackboxed-module sbt_packer sbt_backend.v sbt_backend_gate.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_backend_m040_miter.sv --top sbt_backend_m040_miter
+read_slang --blackboxed-module sbt_jtc --blackboxed-module sbt_packer sbt_backend.v sbt_backend_gate.v sbt_trim.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_backend_m040_miter.sv --top sbt_backend_m040_miter
 hierarchy -top sbt_backend_m040_miter
 proc
 flatten
@@ -35,6 +35,7 @@ prep -top sbt_backend_m040_miter
 [files]
 gold/sbt_backend.v
 gate/sbt_backend_gate.v
+gold/sbt_trim.v
 gold/sbt_addr.v
 gold/sbt_jtc.v
 gold/sbt_former.v

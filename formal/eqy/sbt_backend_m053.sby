@@ -7,7 +7,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang --blackboxed-module sbt_addr --blackboxed-module sbt_jtc --blackboxed-module sbt_packer sbt_backend.v sbt_backend_gate.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_backend_m053_miter.sv --top sbt_backend_m053_miter
+read_slang --blackboxed-module sbt_addr --blackboxed-module sbt_jtc --blackboxed-module sbt_packer sbt_backend.v sbt_backend_gate.v sbt_trim.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_backend_m053_miter.sv --top sbt_backend_m053_miter
 hierarchy -top sbt_backend_m053_miter
 proc
 flatten
@@ -33,6 +33,7 @@ prep -top sbt_backend_m053_miter
 [files]
 gold/sbt_backend.v
 gate/sbt_backend_gate.v
+gold/sbt_trim.v
 gold/sbt_addr.v
 gold/sbt_jtc.v
 gold/sbt_former.v

@@ -63,6 +63,7 @@ module sbt_backend_m053_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (hart_enable),
       .fabric_reset (fabric_reset),
       .evq_valid    (evq_valid),
@@ -75,6 +76,9 @@ module sbt_backend_m053_miter (
       .fifo_wr_valid(),
       .fifo_wr_data (),
       .fifo_wr_entry(),
+      .dp_valid(3'd0),
+      .dp_head('0),
+      .dp_take(),
       .be_idle      (gold_be_idle)
   );
 
@@ -82,6 +86,7 @@ module sbt_backend_m053_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (hart_enable),
       .fabric_reset (fabric_reset),
       .evq_valid    (evq_valid),
@@ -94,6 +99,9 @@ module sbt_backend_m053_miter (
       .fifo_wr_valid(),
       .fifo_wr_data (),
       .fifo_wr_entry(),
+      .dp_valid(3'd0),
+      .dp_head('0),
+      .dp_take(),
       .be_idle      (gate_be_idle)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -204,6 +212,9 @@ module sbt_backend_m053_miter (
     assert (same_last);
     assert (same_skid);
     assert (same_former_control && same_former_pass && same_former_beat && same_former_arrays);
+    assert (u_gold.sbt_be_data_config == 8'd0 && u_gate.sbt_be_data_config == 8'd0);
+    assert (!u_gold.u_former.sbt_former_token_q && !u_gate.u_former.sbt_former_token_q);
+    assert (!u_gold.u_former.sbt_former_data_full_q && !u_gate.u_former.sbt_former_data_full_q);
     assert (same_former_flush);
   end
 

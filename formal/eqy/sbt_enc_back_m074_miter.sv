@@ -147,6 +147,7 @@ module sbt_enc_back_m074_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (gold_hart_enable),
       .fabric_reset (gold_fabric_reset),
       .me_push      (me_push),
@@ -159,6 +160,10 @@ module sbt_enc_back_m074_miter (
       .fifo_wr_valid(gold_fifo_wr_valid),
       .fifo_wr_data (gold_fifo_wr_data),
       .fifo_wr_entry(gold_fifo_wr_entry),
+      .dp_push(3'd0),
+      .dp_data('0),
+      .dp_take(),
+      .data_idle(1'b1),
       .back_idle    (gold_back_idle)
   );
 
@@ -189,6 +194,7 @@ module sbt_enc_back_m074_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (gate_hart_enable),
       .fabric_reset (gate_fabric_reset),
       .me_push      (me_push),
@@ -201,6 +207,10 @@ module sbt_enc_back_m074_miter (
       .fifo_wr_valid(gate_fifo_wr_valid),
       .fifo_wr_data (gate_fifo_wr_data),
       .fifo_wr_entry(gate_fifo_wr_entry),
+      .dp_push(3'd0),
+      .dp_data('0),
+      .dp_take(),
+      .data_idle(1'b1),
       .back_idle    (gate_back_idle)
   );
 
@@ -274,6 +284,7 @@ module sbt_enc_back_m074_miter (
     assert (gate_evq_take == gold_evq_take);
     assert (gate_bq_take == gold_bq_take);
     assert (u_gate_back.sbt_eb_clear_q == u_gold_back.sbt_eb_clear_q);
+    assert (u_gate_back.sbt_eb_dp_count == 5'd0 && u_gold_back.sbt_eb_dp_count == 5'd0);
   end
 
   // MACRO WRITE INPUTS

@@ -14,7 +14,7 @@ smtbmc bitwuzla
 [script]
 queues: read_slang -I include --blackboxed-module sbt_ram_rf --blackboxed-module fakeregfile_64x64 fakeregfile_64x64.v sbt_ram_rf.v sbt_evq.v sbt_bq.v sbt_enc_back_m075_queues.sv --top sbt_enc_back_m075_queues
 queues: prep -top sbt_enc_back_m075_queues
-back: read_slang -I include --blackboxed-module sbt_evq --blackboxed-module sbt_bq --blackboxed-module sbt_ram_rf --blackboxed-module fakeregfile_64x64 fakeregfile_64x64.v sbt_ram_rf.v sbt_evq.v sbt_bq.v sbt_enc_back.v sbt_enc_back_gate.v sbt_backend.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_enc_back_m075_miter.sv --top sbt_enc_back_m075_miter
+back: read_slang -I include --blackboxed-module sbt_evq --blackboxed-module sbt_bq --blackboxed-module sbt_ram_rf --blackboxed-module fakeregfile_64x64 fakeregfile_64x64.v sbt_ram_rf.v sbt_evq.v sbt_bq.v sbt_enc_back.v sbt_enc_back_gate.v sbt_backend.v sbt_trim.v sbt_addr.v sbt_jtc.v sbt_former.v sbt_packer.v sbt_enc_back_m075_miter.sv --top sbt_enc_back_m075_miter
 back: hierarchy -top sbt_enc_back_m075_miter
 back: proc
 back: flatten
@@ -51,6 +51,7 @@ sbt_bq.v
 sbt_ram_rf.v
 fakeregfile_64x64.v
 sbt_backend.v
+sbt_trim.v
 sbt_addr.v
 sbt_jtc.v
 sbt_former.v

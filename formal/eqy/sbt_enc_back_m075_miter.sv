@@ -67,6 +67,7 @@ module sbt_enc_back_m075_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (hart_enable),
       .fabric_reset (fabric_reset),
       .me_push      (me_push),
@@ -79,6 +80,10 @@ module sbt_enc_back_m075_miter (
       .fifo_wr_valid(gold_fifo_wr_valid),
       .fifo_wr_data (gold_fifo_wr_data),
       .fifo_wr_entry(gold_fifo_wr_entry),
+      .dp_push(3'd0),
+      .dp_data('0),
+      .dp_take(),
+      .data_idle(1'b1),
       .back_idle    (gold_back_idle)
   );
 
@@ -86,6 +91,7 @@ module sbt_enc_back_m075_miter (
       .clk_core     (clk_core),
       .rst_core_n   (rst_core_n),
       .cfg_hart     (cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable  (hart_enable),
       .fabric_reset (fabric_reset),
       .me_push      (me_push),
@@ -98,6 +104,10 @@ module sbt_enc_back_m075_miter (
       .fifo_wr_valid(gate_fifo_wr_valid),
       .fifo_wr_data (gate_fifo_wr_data),
       .fifo_wr_entry(gate_fifo_wr_entry),
+      .dp_push(3'd0),
+      .dp_data('0),
+      .dp_take(),
+      .data_idle(1'b1),
       .back_idle    (gate_back_idle)
   );
 
@@ -235,6 +245,11 @@ module sbt_enc_back_m075_miter (
   // PROPERTIES
   always @(*) begin
     assert (same_ports);
+    assert (u_gold.sbt_eb_dp_count == 5'd0 && u_gate.sbt_eb_dp_count == 5'd0);
+    assert (u_gold.u_backend.sbt_be_data_config == 8'd0 && u_gate.u_backend.sbt_be_data_config == 8'd0);
+    assert (!u_gold.u_backend.u_former.sbt_former_token_q && !u_gate.u_backend.u_former.sbt_former_token_q);
+    assert (!u_gold.u_backend.u_former.sbt_former_data_full_q &&
+            !u_gate.u_backend.u_former.sbt_former_data_full_q);
     if (core_edges != 2'd0) assert (`BOTH(sbt_eb_clear_q));
     if (core_edges != 2'd1) begin
       assert (same_back_control && same_unit_control && same_former_control);

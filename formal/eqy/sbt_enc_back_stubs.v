@@ -64,6 +64,7 @@ module sbt_backend (
     clk_core,
     rst_core_n,
     cfg_hart,
+    cfg_data,
     hart_enable,
     fabric_reset,
     evq_valid,
@@ -76,17 +77,22 @@ module sbt_backend (
     fifo_wr_valid,
     fifo_wr_data,
     fifo_wr_entry,
+    dp_valid,
+    dp_head,
+    dp_take,
     be_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "sbt_defs.vh"
   `include "sbt_regs.vh"
+  `include "sbt_be_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk_core;
   input wire rst_core_n;
   input wire [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire hart_enable;
   input wire fabric_reset;
   input wire evq_valid;
@@ -98,7 +104,12 @@ module sbt_backend (
   input wire [SBT_FIFO_PTR_W:0] fifo_free;
   output wire fifo_wr_valid;
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
+  input wire [SBT_BE_DP_HEADS-1:0] dp_valid;
+  input wire [SBT_BE_DP_HEADS*SBT_DP_W-1:0] dp_head;
+  output wire [SBT_BE_DP_TAKE_W-1:0] dp_take;
   output wire fifo_wr_entry;
   output wire be_idle;
+
+  assign dp_take = {SBT_BE_DP_TAKE_W{1'b0}};
 
 endmodule

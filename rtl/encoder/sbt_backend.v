@@ -4,6 +4,7 @@ module sbt_backend (
     clk_core,
     rst_core_n,
     cfg_hart,
+    cfg_data,
     hart_enable,
     fabric_reset,
     evq_valid,
@@ -16,6 +17,9 @@ module sbt_backend (
     fifo_wr_valid,
     fifo_wr_data,
     fifo_wr_entry,
+    dp_valid,
+    dp_head,
+    dp_take,
     be_idle
 );
 
@@ -32,6 +36,7 @@ module sbt_backend (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire hart_enable;
   input wire fabric_reset;
   input wire evq_valid;
@@ -44,6 +49,9 @@ module sbt_backend (
   output wire fifo_wr_valid;
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
   output wire fifo_wr_entry;
+  input wire [SBT_BE_DP_HEADS-1:0] dp_valid;
+  input wire [SBT_BE_DP_HEADS*SBT_DP_W-1:0] dp_head;
+  output wire [SBT_BE_DP_TAKE_W-1:0] dp_take;
   output wire be_idle;
 
   localparam CTRL_W = SBT_LANES * SBT_ML_W;
@@ -60,9 +68,31 @@ module sbt_backend (
   wire [SBT_HART_CFG_VA_WIDTH-1:0] sbt_be_cfg_va = cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH];
   wire [SBT_HART_CFG_JTC_WIDTH-1:0] sbt_be_cfg_jtc = cfg_hart[SBT_HART_CFG_JTC_LSB+:SBT_HART_CFG_JTC_WIDTH];
   wire [SBT_MAP_CNT_W-2:0] sbt_be_bmap_less = sbt_be_bmap[SBT_MAP_CNT_W-2:0] - 1'b1;
+  reg [SBT_BE_DCFG_W-1:0] sbt_be_data_config;  // zero while data trace is off
+  wire sbt_be_data_on = sbt_be_data_config[SBT_CFG_DMODE_W-1:0] != SBT_DMODE_OFF;
   wire [SBT_BE_CFG_W-1:0] sbt_be_sync_config = {
-    1'b0, sbt_be_ras, sbt_be_jtc_code, sbt_be_bmap_less, sbt_be_va_code
+    sbt_be_data_on, sbt_be_ras, sbt_be_jtc_code, sbt_be_bmap_less, sbt_be_va_code
   };
+  wire [SBT_CFG_DTABLE_W-1:0] sbt_be_cfg_table = cfg_data[SBT_CFG_DTABLE_LSB+:SBT_CFG_DTABLE_W];
+  reg [1:0] sbt_be_table_code;
+
+  always @(*) begin
+    case (sbt_be_cfg_table)
+      5'd4: sbt_be_table_code = 2'd1;
+      5'd8: sbt_be_table_code = 2'd2;
+      5'd16: sbt_be_table_code = 2'd3;
+      default: sbt_be_table_code = 2'd0;
+    endcase
+  end
+
+  // Data config byte, sampled at enable like the rest
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_be_data_config <= {SBT_BE_DCFG_W{1'b0}};
+    end else if (hart_enable && !sbt_be_enable_q) begin
+      sbt_be_data_config <= {4'h0, sbt_be_table_code, cfg_data[SBT_CFG_DMODE_LSB+:SBT_CFG_DMODE_W]};
+    end
+  end
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -522,6 +552,7 @@ module sbt_backend (
       .cfg_va_code(sbt_be_va_code),
       .cfg_bmap(sbt_be_bmap),
       .cfg_sync_config(sbt_be_sync_config),
+      .cfg_data_config(sbt_be_data_config),
       .pass_load(sbt_be_pass_load),
       .pass_first(sbt_be_pass_first),
       .pass_last(sbt_be_pass_last),
@@ -545,6 +576,9 @@ module sbt_backend (
       .beat_align(sbt_be_beat_align),
       .beat_flush(sbt_be_beat_flush),
       .beat_ready(sbt_be_beat_ready),
+      .dp_valid(dp_valid),
+      .dp_head(dp_head),
+      .dp_take(dp_take),
       .former_idle(sbt_be_former_idle)
   );
 

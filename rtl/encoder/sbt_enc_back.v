@@ -4,6 +4,7 @@ module sbt_enc_back (
     clk_core,
     rst_core_n,
     cfg_hart,
+    cfg_data,
     hart_enable,
     fabric_reset,
     me_push,
@@ -16,6 +17,10 @@ module sbt_enc_back (
     fifo_wr_valid,
     fifo_wr_data,
     fifo_wr_entry,
+    dp_push,
+    dp_data,
+    dp_take,
+    data_idle,
     back_idle
 );
 
@@ -23,11 +28,13 @@ module sbt_enc_back (
   /* verilator lint_off UNUSEDPARAM */
   `include "sbt_defs.vh"
   `include "sbt_regs.vh"
+  `include "sbt_be_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk_core;
   input wire rst_core_n;
   input wire [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   input wire hart_enable;
   input wire fabric_reset;
   input wire me_push;
@@ -40,6 +47,10 @@ module sbt_enc_back (
   output wire fifo_wr_valid;
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
   output wire fifo_wr_entry;
+  input wire [SBT_DP_PUSH_W-1:0] dp_push;
+  input wire [SBT_DP_LANES*SBT_DP_W-1:0] dp_data;
+  output reg [SBT_DP_PUSH_W-1:0] dp_take;
+  input wire data_idle;
   output wire back_idle;
 
   // QUEUES TO BACK END
@@ -51,6 +62,7 @@ module sbt_enc_back (
   wire [SBT_BP_W-1:0] sbt_eb_bq_payload;
   wire sbt_eb_bq_pop;
   wire sbt_eb_bq_empty;
+  wire sbt_eb_core_idle;
   wire sbt_eb_be_idle;
   reg sbt_eb_clear_q;  // fabric reset, a cycle late
   reg sbt_eb_idle_q;
@@ -85,6 +97,55 @@ module sbt_enc_back (
       .empty       (sbt_eb_bq_empty)
   );
 
+  // DATA PACKET QUEUE
+  // Flops, written from dp_push in lane order. The data unit holds a credit
+  // for every entry, so a push never finds the queue full.
+  reg [SBT_DP_W-1:0] sbt_eb_dp_mem[0:SBT_DP_DEPTH-1];
+  reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_wr_ptr;
+  reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_rd_ptr;
+  reg [SBT_DP_CREDIT_W-1:0] sbt_eb_dp_count;
+  reg [SBT_BE_DP_HEADS-1:0] sbt_eb_dp_valid;
+  reg [SBT_BE_DP_HEADS*SBT_DP_W-1:0] sbt_eb_dp_head;
+  wire [SBT_BE_DP_TAKE_W-1:0] sbt_eb_dp_pop;
+  wire sbt_eb_dp_empty = sbt_eb_dp_count == {SBT_DP_CREDIT_W{1'b0}};
+  reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_slot;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < SBT_BE_DP_HEADS; e = e + 1) begin
+      sbt_eb_dp_slot = sbt_eb_dp_rd_ptr + e[SBT_BE_DP_PTR_W-1:0];
+      sbt_eb_dp_valid[e] = sbt_eb_dp_count > e[SBT_DP_CREDIT_W-1:0];
+      sbt_eb_dp_head[e*SBT_DP_W+:SBT_DP_W] = sbt_eb_dp_mem[sbt_eb_dp_slot];
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_eb_dp_wr_ptr <= {SBT_BE_DP_PTR_W{1'b0}};
+      sbt_eb_dp_rd_ptr <= {SBT_BE_DP_PTR_W{1'b0}};
+      sbt_eb_dp_count <= {SBT_DP_CREDIT_W{1'b0}};
+      dp_take <= {SBT_DP_PUSH_W{1'b0}};
+    end else if (fabric_reset) begin
+      sbt_eb_dp_wr_ptr <= {SBT_BE_DP_PTR_W{1'b0}};
+      sbt_eb_dp_rd_ptr <= {SBT_BE_DP_PTR_W{1'b0}};
+      sbt_eb_dp_count <= {SBT_DP_CREDIT_W{1'b0}};
+      dp_take <= {SBT_DP_PUSH_W{1'b0}};
+    end else begin
+      sbt_eb_dp_wr_ptr <= sbt_eb_dp_wr_ptr + {1'b0, dp_push};
+      sbt_eb_dp_rd_ptr <= sbt_eb_dp_rd_ptr + {2'b00, sbt_eb_dp_pop};
+      sbt_eb_dp_count <= sbt_eb_dp_count + {2'b00, dp_push} - {3'b000, sbt_eb_dp_pop};
+      dp_take <= {1'b0, sbt_eb_dp_pop};
+    end
+  end
+
+  always @(posedge clk_core) begin
+    for (e = 0; e < SBT_DP_LANES; e = e + 1) begin
+      if (e[SBT_DP_PUSH_W-1:0] < dp_push) begin
+        sbt_eb_dp_mem[sbt_eb_dp_wr_ptr+e[SBT_BE_DP_PTR_W-1:0]] <= dp_data[e*SBT_DP_W+:SBT_DP_W];
+      end
+    end
+  end
+
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_eb_clear_q <= 1'b0;
@@ -97,6 +158,7 @@ module sbt_enc_back (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
+      .cfg_data(cfg_data),
       .hart_enable(hart_enable),
       .fabric_reset(sbt_eb_clear_q),
       .evq_valid(sbt_eb_evq_valid),
@@ -109,13 +171,20 @@ module sbt_enc_back (
       .fifo_wr_valid(fifo_wr_valid),
       .fifo_wr_data(fifo_wr_data),
       .fifo_wr_entry(fifo_wr_entry),
-      .be_idle(sbt_eb_be_idle)
+      .dp_valid(sbt_eb_dp_valid),
+      .dp_head(sbt_eb_dp_head),
+      .dp_take(sbt_eb_dp_pop),
+      .be_idle(sbt_eb_core_idle)
   );
+
+  assign sbt_eb_be_idle = sbt_eb_core_idle && data_idle && sbt_eb_dp_empty;
 
   // IDLE
   // Registered, so it rises a cycle after the last word is written. It also
   // falls a cycle late, which is safe because the front end holds its own
-  // idle low from admission until the take of every entry has returned.
+  // idle low from admission until the take of every entry has returned. The
+  // data unit drops data_idle the cycle after a data-queue write, so this
+  // falls two cycles after that write, well ahead of the first data word.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_eb_idle_q <= 1'b1;

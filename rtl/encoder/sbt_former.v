@@ -7,6 +7,7 @@ module sbt_former (
     cfg_va_code,
     cfg_bmap,
     cfg_sync_config,
+    cfg_data_config,
     pass_load,
     pass_first,
     pass_last,
@@ -30,6 +31,9 @@ module sbt_former (
     beat_align,
     beat_flush,
     beat_ready,
+    dp_valid,
+    dp_head,
+    dp_take,
     former_idle
 );
 
@@ -45,6 +49,7 @@ module sbt_former (
   input wire [1:0] cfg_va_code;
   input wire [SBT_MAP_CNT_W-1:0] cfg_bmap;
   input wire [SBT_BE_CFG_W-1:0] cfg_sync_config;
+  input wire [SBT_BE_DCFG_W-1:0] cfg_data_config;  // zero while data trace is off
   input wire pass_load;
   input wire pass_first;
   input wire pass_last;
@@ -68,6 +73,9 @@ module sbt_former (
   output reg beat_align;
   output reg beat_flush;
   input wire beat_ready;
+  input wire [SBT_BE_DP_HEADS-1:0] dp_valid;
+  input wire [SBT_BE_DP_HEADS*SBT_DP_W-1:0] dp_head;
+  output wire [SBT_BE_DP_TAKE_W-1:0] dp_take;
   output wire former_idle;
 
   localparam BAR_W = SBT_BE_BAR_BYTES * 8;
@@ -83,7 +91,7 @@ module sbt_former (
   localparam ADDR48_W = SBT_BE_VA48;
   localparam [SBT_BE_LEN_W-1:0] BEAT_LIMIT = SBT_BE_BEAT_BYTES;
   localparam BEAT_INFO_W = SBT_BE_BEAT_W + SBT_BE_BEAT_CNT_W + 2;  // data, count, align, flush
-  localparam REMAIN_W = 7;  // bytes of a whole pass, at most 71
+  localparam REMAIN_W = 7;  // bytes of a whole pass, at most 72
   localparam [REMAIN_W-1:0] REMAIN_LIMIT = SBT_BE_BEAT_BYTES;
 
   // Low bytes of a value, the rest cleared
@@ -385,6 +393,7 @@ module sbt_former (
       default: begin
         sbt_former_abytes = 6'd8;
         sbt_former_tail = {
+          {(TAIL_W - SBT_TIME_W - SBT_CTX_W - SBT_ADDR_W - 24) {1'b0}},
           sbt_former_stamp,
           sbt_former_context,
           sbt_former_address,
@@ -396,22 +405,31 @@ module sbt_former (
     endcase
   end
 
+  // DATA CONFIG BYTE
+  // With data trace on, the data config byte follows the two config bytes
+  // and moves the rest of the sync contents up by one byte.
+  wire sbt_former_data_on = cfg_data_config[SBT_CFG_DMODE_LSB+:SBT_CFG_DMODE_W] != SBT_DMODE_OFF;
+  wire [TAIL_W-1:0] sbt_former_contents = sbt_former_data_on ?
+      {sbt_former_tail[TAIL_W-9:SBT_BE_CFG_W], cfg_data_config, cfg_sync_config} : sbt_former_tail;
+  wire [SBT_BE_LEN_W-1:0] sbt_former_cbytes = sbt_former_abytes +
+      {{(SBT_BE_LEN_W - 1) {1'b0}}, sbt_former_data_on};
+
   always @(*) begin
     sbt_former_aligned_s4 = 1'b0;
     case (sbt_former_bar_code_s4)
       SBT_BAR_SYNC: begin
         sbt_former_bar_s4 = {
-          {(BAR_W - TAIL_W - 8) {1'b0}}, sbt_former_tail, sbt_former_reason, SBT_PKT_SYNC
+          {(BAR_W - TAIL_W - 8) {1'b0}}, sbt_former_contents, sbt_former_reason, SBT_PKT_SYNC
         };
-        sbt_former_bar_len_s4 = SBT_BE_SYNC_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_abytes;
+        sbt_former_bar_len_s4 = SBT_BE_SYNC_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_cbytes;
         sbt_former_aligned_s4 = (sbt_former_reason >= SBT_REASON_ENABLE) &&
             (sbt_former_reason <= SBT_REASON_RESTART);
       end
       SBT_BAR_TRAP: begin
-        sbt_former_bar_s4 = shift_tail(sbt_former_tail, sbt_former_point_len_s4[2:0] - 3'd1) |
+        sbt_former_bar_s4 = shift_tail(sbt_former_contents, sbt_former_point_len_s4[2:0] - 3'd1) |
             {{(BAR_W - SBT_ADDR_W - 16) {1'b0}}, sbt_former_point_bytes_s4, 1'b0, sbt_former_cause,
              sbt_former_point_head, SBT_PKT_TRAP};
-        sbt_former_bar_len_s4 = SBT_BE_TRAP_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_abytes +
+        sbt_former_bar_len_s4 = SBT_BE_TRAP_FIXED[SBT_BE_LEN_W-1:0] + sbt_former_cbytes +
             {2'b00, sbt_former_point_len_s4};
       end
       default: begin
@@ -633,10 +651,69 @@ module sbt_former (
       (sbt_former_fit1 ? sbt_former_plen[1][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}}) +
       (sbt_former_fit2 ? sbt_former_plen[2][SBT_BE_BEAT_CNT_W-1:0] : {SBT_BE_BEAT_CNT_W{1'b0}});
 
+  // DATA PACKETS
+  // A data beat is built from the queue head into its own register, so the
+  // choice between it and the pass beat depends on flops only.
+  reg sbt_former_token_q;  // token taken, its barrier not yet written
+  reg sbt_former_data_full_q;
+  reg sbt_former_data_turn_q;  // the data beat wins the next contest
+  reg [SBT_BE_BEAT_W-1:0] sbt_former_data_beat_q;
+  reg [SBT_BE_BEAT_CNT_W-1:0] sbt_former_data_count_q;
+  reg [SBT_DP_W-1:0] sbt_former_entry[0:SBT_BE_DP_HEADS-1];
+  reg [SBT_BE_BEAT_CNT_W-1:0] sbt_former_entry_len[0:SBT_BE_DP_HEADS-1];
+  reg [SBT_BE_DP_HEADS-1:0] sbt_former_entry_data;
+  integer d;
+
+  always @(*) begin
+    for (d = 0; d < SBT_BE_DP_HEADS; d = d + 1) begin
+      sbt_former_entry[d] = dp_head[d*SBT_DP_W+:SBT_DP_W];
+      sbt_former_entry_len[d] = {1'b0, sbt_former_entry[d][SBT_DP_LEN+:4]};
+      sbt_former_entry_data[d] = dp_valid[d] && !sbt_former_entry[d][SBT_DP_TOKEN];
+    end
+  end
+
+  wire [SBT_BE_BEAT_CNT_W-1:0] sbt_former_data_end1 = sbt_former_entry_len[0] + sbt_former_entry_len[1];
+  wire [SBT_BE_BEAT_CNT_W:0] sbt_former_data_end2 = {1'b0, sbt_former_data_end1} +
+      {1'b0, sbt_former_entry_len[2]};
+  wire sbt_former_data_fit1 = sbt_former_entry_data[0] && sbt_former_entry_data[1] &&
+      (sbt_former_data_end1 <= BEAT_LIMIT[SBT_BE_BEAT_CNT_W-1:0]);
+  wire sbt_former_data_fit2 = sbt_former_data_fit1 && sbt_former_entry_data[2] &&
+      (sbt_former_data_end2 <= {1'b0, BEAT_LIMIT[SBT_BE_BEAT_CNT_W-1:0]});
+  wire [SBT_BE_BEAT_W-1:0] sbt_former_data_beat = place_bytes(
+      sbt_former_entry[0][SBT_DP_DATA+:PIECE_W], 4'd0
+  ) | (place_bytes(
+      sbt_former_entry[1][SBT_DP_DATA+:PIECE_W], sbt_former_entry_len[0][3:0]
+  ) & {SBT_BE_BEAT_W{sbt_former_data_fit1}}) | (place_bytes(
+      sbt_former_entry[2][SBT_DP_DATA+:PIECE_W], sbt_former_data_end1[3:0]
+  ) & {SBT_BE_BEAT_W{sbt_former_data_fit2}});
+  wire [SBT_BE_BEAT_CNT_W-1:0] sbt_former_data_count = sbt_former_data_fit2 ?
+      sbt_former_data_end2[SBT_BE_BEAT_CNT_W-1:0] :
+      (sbt_former_data_fit1 ? sbt_former_data_end1 : sbt_former_entry_len[0]);
+
+  // A pass with a barrier waits for its token and for the data beat ahead
+  // of the token. Data and tokens wait while a token is held.
+  wire sbt_former_wait_s5 = sbt_former_data_on && sbt_former_cvalid_s5[SBT_BE_CAND_BAR] &&
+      (!sbt_former_token_q || sbt_former_data_full_q);
+  wire sbt_former_emit = sbt_former_have_s5 || (sbt_former_finish_s5 && sbt_former_flush_s5);
+  wire sbt_former_pass_want = sbt_former_valid_s5 && !sbt_former_wait_s5 && sbt_former_emit;
+  wire sbt_former_data_grant = sbt_former_data_full_q && !sbt_former_skid_valid &&
+      (!sbt_former_pass_want || sbt_former_data_turn_q);
+  wire sbt_former_data_open = sbt_former_data_on && !sbt_former_token_q && !be_clear;
+  wire sbt_former_data_load = sbt_former_data_open && sbt_former_entry_data[0] &&
+      (!sbt_former_data_full_q || sbt_former_data_grant);
+  wire sbt_former_token_take = sbt_former_data_open && dp_valid[0] &&
+      sbt_former_entry[0][SBT_DP_TOKEN];
+
+  assign dp_take = sbt_former_data_load ?
+      2'd1 + {1'b0, sbt_former_data_fit1} + {1'b0, sbt_former_data_fit2} :
+      {1'b0, sbt_former_token_take};
+
   // The step and the end of the pass come from flops, so former_ready and
   // the pass register enables stay off the packet window.
-  wire sbt_former_emit = sbt_former_have_s5 || (sbt_former_finish_s5 && sbt_former_flush_s5);
-  wire sbt_former_step = sbt_former_valid_s5 && (!sbt_former_emit || !sbt_former_skid_valid);
+  wire sbt_former_step = sbt_former_valid_s5 && !sbt_former_wait_s5 &&
+      (!sbt_former_emit || (!sbt_former_skid_valid && !sbt_former_data_grant));
+  wire sbt_former_bar_done = sbt_former_step && sbt_former_finish_s5 &&
+      sbt_former_cvalid_s5[SBT_BE_CAND_BAR];
 
   // BEAT DATA
   wire [SBT_BE_BEAT_W-1:0] sbt_former_place1 = place_bytes(
@@ -662,7 +739,8 @@ module sbt_former (
   wire sbt_former_busy_s4 = (sbt_former_total_s4 != {SBT_BE_PKT_IDX_W{1'b0}}) || sbt_former_flush_s4;
 
   assign former_ready = !sbt_former_valid_s5 || (sbt_former_step && sbt_former_finish_s5);
-  assign former_idle  = !sbt_former_valid_s5 && !beat_valid && !sbt_former_skid_valid;
+  assign former_idle = !sbt_former_valid_s5 && !beat_valid && !sbt_former_skid_valid &&
+      !sbt_former_data_full_q;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -728,9 +806,9 @@ module sbt_former (
     case (sbt_former_bar_code_s4)
       SBT_BAR_NONE: sbt_former_bar_size_s4 = {REMAIN_W{1'b0}};
       SBT_BAR_SYNC:
-      sbt_former_bar_size_s4 = SBT_BE_SYNC_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_abytes};
+      sbt_former_bar_size_s4 = SBT_BE_SYNC_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_cbytes};
       SBT_BAR_TRAP:
-      sbt_former_bar_size_s4 = SBT_BE_TRAP_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_abytes};
+      sbt_former_bar_size_s4 = SBT_BE_TRAP_FIXED[REMAIN_W-1:0] + {1'b0, sbt_former_cbytes};
       default: sbt_former_bar_size_s4 = 7'd1;
     endcase
 
@@ -812,6 +890,9 @@ module sbt_former (
   // The second register takes a beat while the packer holds the first, so
   // the former never waits on the packer's ready in the same cycle.
   wire sbt_former_push = sbt_former_step && sbt_former_emit;
+  wire sbt_former_send = sbt_former_push || sbt_former_data_grant;
+  wire [BEAT_INFO_W-1:0] sbt_former_sent_beat = sbt_former_data_grant ?
+      {sbt_former_data_beat_q, sbt_former_data_count_q, 2'b00} : sbt_former_beat;
   wire sbt_former_out_open = !beat_valid || beat_ready;
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -821,18 +902,56 @@ module sbt_former (
       beat_valid <= 1'b0;
       sbt_former_skid_valid <= 1'b0;
     end else if (sbt_former_out_open) begin
-      beat_valid <= sbt_former_skid_valid || sbt_former_push;
+      beat_valid <= sbt_former_skid_valid || sbt_former_send;
       sbt_former_skid_valid <= 1'b0;
-    end else if (sbt_former_push) begin
+    end else if (sbt_former_send) begin
       sbt_former_skid_valid <= 1'b1;
     end
   end
 
   always @(posedge clk_core) begin
     if (sbt_former_out_open) begin
-      {beat_data, beat_count, beat_align, beat_flush} <= sbt_former_skid_valid ? sbt_former_skid : sbt_former_beat;
+      {beat_data, beat_count, beat_align, beat_flush} <= sbt_former_skid_valid ? sbt_former_skid : sbt_former_sent_beat;
     end
-    if (sbt_former_push) sbt_former_skid <= sbt_former_beat;
+    if (sbt_former_send) sbt_former_skid <= sbt_former_sent_beat;
+  end
+
+  // DATA STATE
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_former_token_q <= 1'b0;
+      sbt_former_data_full_q <= 1'b0;
+      sbt_former_data_turn_q <= 1'b0;
+    end else if (be_clear) begin
+      sbt_former_token_q <= 1'b0;
+      sbt_former_data_full_q <= 1'b0;
+      sbt_former_data_turn_q <= 1'b0;
+    end else begin
+      if (sbt_former_token_take) begin
+        sbt_former_token_q <= 1'b1;
+      end else if (sbt_former_bar_done) begin
+        sbt_former_token_q <= 1'b0;
+      end
+
+      if (sbt_former_data_load) begin
+        sbt_former_data_full_q <= 1'b1;
+      end else if (sbt_former_data_grant) begin
+        sbt_former_data_full_q <= 1'b0;
+      end
+
+      if (sbt_former_data_grant) begin
+        sbt_former_data_turn_q <= 1'b0;
+      end else if (sbt_former_push && sbt_former_data_full_q) begin
+        sbt_former_data_turn_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (sbt_former_data_load) begin
+      sbt_former_data_beat_q  <= sbt_former_data_beat;
+      sbt_former_data_count_q <= sbt_former_data_count;
+    end
   end
 
 endmodule

@@ -27,6 +27,7 @@ localparam [1:0] SBT_BE_JTC_SIZE_16 = 2'd3;
 
 // SYNC CONFIG FIELD
 localparam SBT_BE_CFG_W = 16;
+localparam SBT_BE_DCFG_W = 8;
 
 // PACKET CANDIDATES OF A PASS
 // A pass has at most one barrier lane, so it builds one PMAP, one JCOUNT
@@ -42,11 +43,12 @@ localparam SBT_BE_LEN_W = 6;
 localparam SBT_BE_PCNT_W = 5;  // bit count of a PMAP
 localparam SBT_BE_PMAP_BYTES = 5;
 localparam SBT_BE_JCNT_BYTES = 3;
-localparam SBT_BE_BAR_BYTES = 33;  // TRAP at VA 64 with an 8-byte epc
+localparam SBT_BE_BAR_BYTES = 34;  // TRAP at VA 64 with an 8-byte epc and data trace
 localparam SBT_BE_MAP_BYTES = 5;
 localparam SBT_BE_TGT_BYTES = 9;
-localparam SBT_BE_TAIL_BYTES = 23;  // sync contents at VA 64
+localparam SBT_BE_TAIL_BYTES = 24;  // sync contents at VA 64 with data trace
 localparam SBT_BE_SYNC_FIXED = 16;  // SYNC bytes besides the address
+localparam SBT_BE_DCFG_BYTES = 1;  // data config byte, only while data trace is on
 localparam SBT_BE_TRAP_FIXED = 17;  // TRAP bytes besides both addresses
 localparam SBT_BE_JCNT_SHORT = 15;
 
@@ -66,3 +68,9 @@ localparam SBT_BE_CARRY_W = SBT_BE_CARRY_BYTES * 8;
 localparam SBT_BE_CARRY_WORDS = 4;
 localparam SBT_BE_FILL_W = 6;
 localparam SBT_BE_WORD_BYTES = 8;
+
+// DATA PACKETS
+// A data beat takes up to three whole data packets from the output queue.
+localparam SBT_BE_DP_HEADS = 3;
+localparam SBT_BE_DP_TAKE_W = 2;
+localparam SBT_BE_DP_PTR_W = 4;

@@ -5,6 +5,7 @@ module sbt_former (
     input logic [1:0] cfg_va_code,
     input logic [5:0] cfg_bmap,
     input logic [15:0] cfg_sync_config,
+    input logic [7:0] cfg_data_config,
     input logic pass_load,
     input logic pass_first,
     input logic pass_last,
@@ -28,10 +29,16 @@ module sbt_former (
     output logic beat_align,
     output logic beat_flush,
     input logic beat_ready,
+    input logic [2:0] dp_valid,
+    input logic [230:0] dp_head,
+    output logic [1:0] dp_take,
     output logic former_idle
 );
 
   import tb_backend_pkg::*;
+
+  // Data packets never reach the back end's own bench
+  assign dp_take = 2'd0;
 
   int run_left;  // cycles left in the current low or high run
   int waited;  // cycles since ready was last high

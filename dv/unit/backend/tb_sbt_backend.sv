@@ -31,6 +31,7 @@ module tb_sbt_backend;
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
+      .cfg_data(7'd0),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .evq_valid(evq_valid),
@@ -43,6 +44,9 @@ module tb_sbt_backend;
       .fifo_wr_valid(fifo_wr_valid),
       .fifo_wr_data(fifo_wr_data),
       .fifo_wr_entry(fifo_wr_entry),
+      .dp_valid(3'd0),
+      .dp_head('0),
+      .dp_take(),
       .be_idle(be_idle)
   );
 

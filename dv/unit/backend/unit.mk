@@ -5,7 +5,7 @@ JOBS ?= 2
 UNIT_BACKEND_DIR := $(BUILD_DIR)/unit/backend
 UNIT_BACKEND_SEEDS := 1 2 3
 UNIT_BACKEND_SRC := dv/unit/backend/tb_backend_pkg.sv dv/unit/backend/tb_former_recorder.sv \
-  dv/unit/backend/tb_sbt_backend.sv rtl/encoder/sbt_backend.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
+  dv/unit/backend/tb_sbt_backend.sv rtl/encoder/sbt_backend.v rtl/encoder/sbt_trim.v rtl/encoder/sbt_addr.v rtl/encoder/sbt_jtc.v \
   rtl/encoder/sbt_packer.v dv/sva/sbt_backend_sva.sv
 
 .PHONY: unit-backend

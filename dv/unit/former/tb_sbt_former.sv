@@ -50,6 +50,10 @@ module tb_sbt_former;
   wire beat_flush;
   logic beat_ready = 1'b0;
   wire former_idle;
+  logic [7:0] cfg_data_config = '0;
+  logic [2:0] dp_valid = '0;
+  logic [3*SBT_DP_W-1:0] dp_head = '0;
+  wire [1:0] dp_take;
 
   always #1 clk_core = ~clk_core;
 
@@ -60,6 +64,7 @@ module tb_sbt_former;
       .cfg_va_code(cfg_va_code),
       .cfg_bmap(cfg_bmap),
       .cfg_sync_config(cfg_sync_config),
+      .cfg_data_config(cfg_data_config),
       .pass_load(pass_load),
       .pass_first(pass_first),
       .pass_last(pass_last),
@@ -83,6 +88,9 @@ module tb_sbt_former;
       .beat_align(beat_align),
       .beat_flush(beat_flush),
       .beat_ready(beat_ready),
+      .dp_valid(dp_valid),
+      .dp_head(dp_head),
+      .dp_take(dp_take),
       .former_idle(former_idle)
   );
 
@@ -145,6 +153,8 @@ module tb_sbt_former;
   int lane_now;
 
   int va_bits;
+  bit data_mode;
+  int unsigned longest_data_traps;
   int addr_bytes;
   int bmap;
   logic [31:0] open_bits;  // front-end map state across entries
@@ -242,6 +252,7 @@ module tb_sbt_former;
   function automatic void put_contents(inout byte unsigned packet[$], input lane_t lane);
     packet.push_back(cfg_sync_config[7:0]);
     packet.push_back(cfg_sync_config[15:8]);
+    if (data_mode) packet.push_back(cfg_data_config);
     packet.push_back({6'd0, lane.priv});
     for (int i = 0; i < addr_bytes; i++) packet.push_back(lane.addr[i*8+:8]);
     for (int i = 0; i < 4; i++) packet.push_back(lane.context_id[i*8+:8]);
@@ -262,6 +273,7 @@ module tb_sbt_former;
         for (int i = 0; i < lane.op_len; i++) packet.push_back(lane.op_value[i*8+:8]);
         put_contents(packet, lane);
         if (packet.size() == 33) longest_traps++;
+        if (packet.size() == 34) longest_data_traps++;
         put_packet(packet, 1'b0);
       end
       BAR_STOP: put_address(4'h8, lane);
@@ -807,10 +819,262 @@ module tb_sbt_former;
     held_flush <= beat_flush;
     if (beat_valid && !beat_ready) stall_cycles++;
     if (rst_core_n && beat_valid && beat_ready) begin
-      check_beat(beat_data, int'(beat_count), beat_align, beat_flush);
+      if (data_mode) check_data_beat(beat_data, int'(beat_count), beat_align, beat_flush);
+      else check_beat(beat_data, int'(beat_count), beat_align, beat_flush);
       last_beat_cycle <= cycle;
     end
   end
+
+  // DATA PACKET ENTRIES
+  // The bench holds the output queue. Entries are released into it at a
+  // random pace, and a token can be held back to arrive late.
+  typedef struct {
+    byte unsigned bytes[$];
+    int interval;
+    bit token;
+  } data_entry_t;
+
+  data_entry_t feed_q[$];  // not yet in the output queue
+  data_entry_t visible_q[$];  // in the output queue
+  data_entry_t exp_data[$];  // data packets in stream order
+  int feed_percent;
+  int token_delay;
+  int token_wait;
+  bit token_armed;
+  int barriers_seen;
+  int unsigned tokens_taken;
+  int unsigned data_checked;
+  int unsigned empty_intervals;
+  int unsigned token_waits;  // cycles a pass waited for its token
+  int unsigned data_only_beats;
+  int packet_left;  // bytes left of the packet being parsed
+  bit packet_is_data;
+  data_entry_t packet_now;
+  int packet_pos;
+
+  always @(negedge clk_core) begin
+    automatic int moved = 0;
+    if (token_wait > 0) token_wait--;
+    while (feed_q.size() != 0 && visible_q.size() < SBT_DP_DEPTH && moved < 4 && $urandom_range(
+        99
+    ) < feed_percent) begin
+      if (feed_q[0].token && !token_armed && token_delay > 0) begin
+        token_armed = 1'b1;
+        token_wait  = token_delay;
+        break;
+      end
+      if (feed_q[0].token && token_wait > 0) break;
+      if (feed_q[0].token) token_armed = 1'b0;
+      visible_q.push_back(feed_q.pop_front());
+      moved++;
+    end
+    for (int e = 0; e < 3; e++) begin
+      dp_valid[e] <= e < visible_q.size();
+      if (e < visible_q.size()) begin
+        automatic logic [SBT_DP_W-1:0] word = '0;
+        foreach (visible_q[e].bytes[i]) word[SBT_DP_DATA+i*8+:8] = visible_q[e].bytes[i];
+        word[SBT_DP_LEN+:4] = 4'(visible_q[e].bytes.size());
+        word[SBT_DP_TOKEN]  = visible_q[e].token;
+        dp_head[e*SBT_DP_W+:SBT_DP_W] <= word;
+      end else begin
+        dp_head[e*SBT_DP_W+:SBT_DP_W] <= SBT_DP_W'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && !be_clear) begin
+      if (int'(dp_take) > visible_q.size() || (!data_mode && dp_take != 2'd0)) begin
+        $error("took %0d data entries with %0d in the queue", dp_take, visible_q.size());
+        errors++;
+      end else begin
+        for (int e = 0; e < int'(dp_take); e++) begin
+          if (visible_q[0].token) tokens_taken++;
+          void'(visible_q.pop_front());
+        end
+      end
+      if (dut.sbt_former_valid_s5 && dut.sbt_former_wait_s5) token_waits++;
+    end
+  end
+
+  function automatic data_entry_t random_data_packet(input int interval);
+    data_entry_t entry;
+    int pick = $urandom_range(2);
+    entry.interval = interval;
+    entry.token = 1'b0;
+    case (pick)
+      0: begin
+        entry.bytes.push_back({4'($urandom), SBT_PKT_DMAP});
+        repeat (3) entry.bytes.push_back(8'($urandom));
+      end
+      1: begin
+        int count = $urandom_range(1, 27);
+        entry.bytes.push_back({4'($urandom), SBT_PKT_DPMAP});
+        entry.bytes.push_back({3'($urandom), 5'(count)});
+        for (int i = 0; i < (count + 1) / 8; i++) entry.bytes.push_back(8'($urandom));
+      end
+      default: begin
+        int length = $urandom_range(1, 8);
+        entry.bytes.push_back({3'(length - 1), 1'b0, SBT_PKT_DADDR});
+        repeat (length) entry.bytes.push_back(8'($urandom));
+      end
+    endcase
+    return entry;
+  endfunction
+
+  // Data packets for every interval of the reference stream, a token after
+  // each interval that a barrier closes
+  function automatic void build_data(input int most, input int empty_percent);
+    int barriers = 0;
+    data_entry_t token;
+    for (int i = 0; i < exp_bytes.size(); i++) begin
+      if (exp_start[i] && exp_bytes[i][3:0] >= SBT_PKT_SYNC && exp_bytes[i][3:0] <= SBT_PKT_STOP)
+        barriers++;
+    end
+    for (int k = 0; k <= barriers; k++) begin
+      int count = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(1, most);
+      if (count == 0) empty_intervals++;
+      for (int n = 0; n < count; n++) begin
+        data_entry_t entry = random_data_packet(k);
+        feed_q.push_back(entry);
+        exp_data.push_back(entry);
+      end
+      if (k < barriers) begin
+        token.bytes.delete();
+        token.interval = k;
+        token.token = 1'b1;
+        feed_q.push_back(token);
+      end
+    end
+  endfunction
+
+  // Per interval: instruction packets in order, data packets in order, and
+  // every barrier at the same place among the instruction packets.
+  function automatic void check_data_beat(input logic [127:0] data, input int count,
+                                          input bit align, input bit flush);
+    bit want_align = 1'b0;
+    int packets = 0;
+    if (count > BEAT_BYTES || (count == 0 && !flush)) begin
+      $error("data mode beat of %0d bytes, flush %0b", count, flush);
+      errors++;
+      return;
+    end
+    for (int i = 0; i < count; i++) begin
+      byte unsigned value = data[i*8+:8];
+      byte unsigned expected;
+      if (packet_left == 0) begin
+        packets++;
+        packet_pos = 0;
+        if (value[3:0] >= SBT_PKT_DMAP && value[3:0] <= SBT_PKT_DADDR) begin
+          if (exp_data.size() == 0) begin
+            $error("data packet %02h beyond the reference", value);
+            errors++;
+            return;
+          end
+          packet_now = exp_data.pop_front();
+          packet_is_data = 1'b1;
+          packet_left = packet_now.bytes.size();
+          if (packet_now.interval != barriers_seen) begin
+            $error("data packet of interval %0d written after barrier %0d", packet_now.interval,
+                   barriers_seen);
+            errors++;
+          end
+          data_checked++;
+        end else begin
+          if (cursor >= exp_bytes.size() || !exp_start[cursor]) begin
+            $error("instruction packet %02h at offset %0d outside the reference", value, cursor);
+            errors++;
+            return;
+          end
+          packet_is_data = 1'b0;
+          packet_left = 1;
+          while (cursor + packet_left < exp_bytes.size() && !exp_start[cursor+packet_left])
+          packet_left++;
+          if (i == 0) want_align = exp_aligned[cursor];
+          else if (exp_aligned[cursor]) begin
+            $error("aligned SYNC at offset %0d starts inside a beat", cursor);
+            errors++;
+          end
+          if (value[3:0] >= SBT_PKT_SYNC && value[3:0] <= SBT_PKT_STOP) begin
+            barriers_seen++;
+            if (tokens_taken < barriers_seen) begin
+              $error("barrier %0d written with %0d tokens taken", barriers_seen, tokens_taken);
+              errors++;
+            end
+            if (exp_data.size() != 0 && exp_data[0].interval < barriers_seen) begin
+              $error("barrier %0d written before a data packet of interval %0d", barriers_seen,
+                     exp_data[0].interval);
+              errors++;
+            end
+          end
+        end
+      end
+      expected = packet_is_data ? packet_now.bytes[packet_pos] : exp_bytes[cursor];
+      if (value !== expected) begin
+        $error("data mode byte: got %02h, expected %02h (%s packet)", value, expected,
+               packet_is_data ? "data" : "instruction");
+        errors++;
+        return;
+      end
+      packet_pos++;
+      packet_left--;
+      if (!packet_is_data) cursor++;
+    end
+    if (packet_is_data && packet_left != 0) begin
+      $error("data packet cut at a beat boundary");
+      errors++;
+    end
+    if (packets > 3) begin
+      $error("data mode beat holds %0d packets", packets);
+      errors++;
+    end
+    if (align !== want_align) begin
+      $error("data mode beat: align %0b, expected %0b", align, want_align);
+      errors++;
+    end
+    beats_checked++;
+    bytes_checked += longint'(count);
+  endfunction
+
+  function automatic void set_data(input bit on);
+    int table_code = $urandom_range(3);
+    int mode = $urandom_range(1, 3);
+    data_mode = on;
+    cfg_data_config = on ? {4'h0, 2'(table_code), 2'(mode)} : 8'h00;
+    cfg_sync_config[15] = on;
+  endfunction
+
+  task automatic run_data_phase(input int ready, input int gap, input int feed, input int delay);
+    int guard = 0;
+    ready_percent = ready;
+    gap_percent = gap;
+    feed_percent = feed;
+    token_delay = delay;
+    driving = 1'b1;
+    while ((pass_q.size() != 0 || !former_idle || cursor != exp_bytes.size() || exp_data.size() != 0 ||
+            feed_q.size() != 0 || visible_q.size() != 0) && guard < 200000) begin
+      @(negedge clk_core);
+      guard++;
+    end
+    driving = 1'b0;
+    if (guard == 200000 || packet_left != 0) begin
+      $error(
+          "data phase stuck: %0d passes, %0d of %0d bytes, %0d data packets, %0d fed, %0d queued",
+          pass_q.size(), cursor, exp_bytes.size(), exp_data.size(), feed_q.size(),
+          visible_q.size());
+      errors++;
+    end
+    repeat (2) @(negedge clk_core);
+  endtask
+
+  task automatic start_data_phase(input int va, input int map_bits);
+    reset_reference();
+    set_config(va, map_bits);
+    set_data(1'b1);
+    barriers_seen = 0;
+    tokens_taken  = 0;
+    packet_left   = 0;
+  endtask
 
   // PHASES
   function automatic void set_config(input int va, input int map_bits);
@@ -1026,6 +1290,69 @@ module tb_sbt_former;
     end
     for (int n = 0; n < 20; n++) random_entry(30, 20);
     run_phase(100, 0);
+
+    // DATA TRACE
+    // Interleaved data and instruction packets at every VA, the data config
+    // byte in SYNC and TRAP, and empty intervals
+    foreach (va_list[v]) begin
+      start_data_phase(va_list[v], bmap_list[(v+seed)%14]);
+      trap_entry();
+      for (int n = 0; n < 200; n++) random_entry(25, 20);
+      trap_entry();
+      build_data(4, 30);
+      run_data_phase((v % 2 != 0) ? 50 : 100, 10, 70, 0);
+    end
+
+    // Tokens that arrive late, so barriers wait while data keeps flowing
+    start_data_phase(48, 5);
+    for (int n = 0; n < 150; n++) random_entry(50, 20);
+    build_data(3, 40);
+    run_data_phase(100, 0, 100, 25);
+
+    // Barriers only, so every interval is empty
+    start_data_phase(39, 32);
+    for (int n = 0; n < 60; n++) begin
+      lane_t lanes[4];
+      for (int l = 0; l < 4; l++) lanes[l] = empty_lane();
+      lanes[0].present = 1'b1;
+      lanes[0].barrier = (n % 3 == 0) ? BAR_SYNC : ((n % 3 == 1) ? BAR_STOP : BAR_OVF);
+      lanes[0].reason = 4'($urandom_range(1, 7));
+      lanes[0].addr = random_address();
+      lanes[0].op_value = random64();
+      lanes[0].op_len = $urandom_range(1, 8);
+      build_entry(lanes, 1'b0, 0, 1'b0);
+    end
+    build_data(1, 100);
+    run_data_phase(80, 0, 100, 3);
+
+    // Data packets with no main entry, then output back-pressure
+    begin
+      int start_cycle;
+      start_data_phase(64, 32);
+      for (int n = 0; n < 400; n++) begin
+        automatic data_entry_t entry = random_data_packet(0);
+        feed_q.push_back(entry);
+        exp_data.push_back(entry);
+      end
+      start_cycle = cycle;
+      run_data_phase(100, 0, 100, 0);
+      $display("data only: 400 packets in %0d cycles", cycle - start_cycle);
+      data_only_beats = beats_checked;
+      start_data_phase(57, 9);
+      for (int n = 0; n < 200; n++) random_entry(30, 20);
+      build_data(4, 10);
+      run_data_phase(25, 20, 40, 5);
+    end
+    set_data(1'b0);
+
+    $display(
+        "data packets %0d, tokens %0d, empty intervals %0d, token waits %0d, data TRAPs of 34 bytes %0d",
+        data_checked, tokens_taken, empty_intervals, token_waits, longest_data_traps);
+    if (data_checked == 0 || empty_intervals == 0 || token_waits == 0 || longest_data_traps == 0 ||
+        data_only_beats == 0) begin
+      $error("a data trace case was not reached");
+      errors++;
+    end
 
     $display("packets %0d, passes %0d, multi-pass entries %0d, later maps %0d, aligned %0d",
              packets_sent, pass_count, multi_pass_entries, later_maps, aligned_seen);
