@@ -339,8 +339,9 @@ format-check:
 # of each unit, which is roughly twice this count.
 CELL_DIR := $(BUILD_DIR)/cells
 CELL_LIST := rtl/sbt_encoder.f
-CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_evq sbt_bq sbt_frontend sbt_enc_back \
-  sbt_addr sbt_jtc sbt_former sbt_packer sbt_backend sbt_encoder
+CELL_MODULES ?= sbt_ingress sbt_sync sbt_sync_count sbt_ras sbt_bmap sbt_items sbt_evq sbt_bq sbt_frontend \
+  sbt_trim sbt_dq sbt_dcmp sbt_enc_data sbt_enc_back sbt_addr sbt_jtc sbt_former sbt_packer sbt_backend \
+  sbt_encoder
 
 cells: $(addprefix $(CELL_DIR)/,$(addsuffix .txt,$(CELL_MODULES)))
 	@for m in $(CELL_MODULES); do \

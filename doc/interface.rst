@@ -256,6 +256,8 @@ ERR_ADDR_LO/HI    0x040   RO      address of the first failing burst,
 TRIG_STATUS       0x048   W1C     HART (7:0), reset 0
 HART_CFG[h]       0x100   RW      VA (6:0), BMAP (12:7), JTC (17:13),
                   + 4h            RAS (23:18), PRIV (27:24), STALL_EN (28)
+HART_DCFG[h]      0x120   RW      MODE (1:0), TABLE (6:2), reset 0
+                  + 4h
 OVF_COUNT[h]      0x140   RO      GAPS (31:0), OVF packets of hart h,
                   + 4h            reset 0
 CMP_ADDR0_LO/HI   0x200   RW      address comparator 0, reset 0
@@ -286,7 +288,11 @@ leaves it unchanged, and it reads 1 from a FLUSH write, or a write that
 clears EN, until the block has drained (see Control).
 
 The reset value of HART_CFG is VA 64, BMAP 32, JTC 0, RAS 0, PRIV 0xF and
-STALL_EN 0. PRIV bit p traces blocks of privilege p. FUNNEL_WEIGHT bits
+STALL_EN 0. PRIV bit p traces blocks of privilege p. HART_DCFG sets the
+data trace of hart h. MODE selects the memory records that are traced
+(0 none, 1 loads, 2 stores, 3 both), and TABLE is the number of stride
+table entries (0, 4, 8 or 16). With MODE 0 the stream of the hart is the
+same as without data trace, whatever TABLE holds. FUNNEL_WEIGHT bits
 4h+3:4h give hart h a weight of that value plus one frames per round.
 The comparator registers of hart h are the thirteen words from 0x200 + 64h
 to 0x230 + 64h, described under "Filters and comparators". TRIG_STATUS bit
@@ -296,20 +302,23 @@ enabled or not. Its bits of absent harts read 0.
 Every transfer completes with PSLVERR low, except those below, which
 complete with PSLVERR high and change nothing:
 
-* an address that holds no register (including HART_CFG, OVF_COUNT and
-  the comparator registers of absent harts, 0x234 + 64h to 0x23C + 64h,
-  0x01000 to 0x0FFFF, and window addresses at or above BUF_BYTES)
+* an address that holds no register (including HART_CFG, HART_DCFG,
+  OVF_COUNT and the comparator registers of absent harts, 0x234 + 64h to
+  0x23C + 64h, 0x01000 to 0x0FFFF, and window addresses at or above
+  BUF_BYTES)
 * an address whose bits 1:0 are not 0
 * a write to a read-only register or to the buffer window
 * a write whose PSTRB is not 1111
-* a write of HART_CFG[h] or of a comparator register of hart h while
+* a write of HART_CFG[h], HART_DCFG[h] or a comparator register of hart h
+  while
   CTRL.EN and HART_EN bit h are both set, while a flush is in progress, or
   while hart h has not drained after its enable fell
 * a write of SYNC_PER, STALL_LIMIT, OVF_SPACE, FUNNEL_WEIGHT or any
   SINK_BASE or SINK_SIZE half while CTRL.EN is set or a flush is in
   progress
 * a value out of range: VA other than 39, 48, 57 or 64, BMAP of 0 or
-  above 32, JTC other than 0, 4, 8 or 16, RAS above 32, SYNC_PER below 16
+  above 32, JTC other than 0, 4, 8 or 16, RAS above 32, a HART_DCFG TABLE
+  other than 0, 4, 8 or 16 (every MODE is legal), SYNC_PER below 16
   or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 128, a
   SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set, a CMP_CTRL with
   RANGE01 and ADDR1 both not 0, or with RANGE23 and ADDR3 both not 0
@@ -332,9 +341,9 @@ segment sequence number. A hart traces while CTRL.EN and its HART_EN bit
 are both set. HART_EN resets with a bit set for each present hart, so a
 bring-up that writes the sink registers, HART_CFG and SYNC_PER and then
 sets EN traces them all. HART_EN is written only to leave harts out. When
-its enable rises, the encoder samples HART_CFG[h], its comparator
-registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first traced
-record starts with a SYNC of reason enable.
+its enable rises, the encoder samples HART_CFG[h], HART_DCFG[h], its
+comparator registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first
+traced record starts with a SYNC of reason enable.
 
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
 the session. EN clears at once, and the SINK_AXI and WRAP bits of that
@@ -349,7 +358,10 @@ way, without closing the segment.
 STATUS.IDLE is 1 when no hart is enabled and the block holds no trace
 data and no outstanding AXI transaction. Trace data includes open maps,
 jump counts, queue entries, packer carries, FIFO words, the open segment
-and sink writes. A hart whose core domain is in reset counts as drained.
+and sink writes. With data trace on, it also includes the entries of the
+data queue, the items and open data map in the data compressor, and the
+data packets in its output queue. A hart whose core domain is in reset
+counts as drained.
 A flush of an enabled hart whose ``clk_core`` is stopped waits until the
 clock runs again.
 
@@ -577,8 +589,9 @@ while the hart has nothing to send.
 ==========  ================  =============================================
 signal      direction         meaning when high
 ==========  ================  =============================================
-back_idle   encoder to FIFO   both queues are empty and the back end and
-                              packer hold nothing, registered
+back_idle   encoder to FIFO   every queue is empty and the back end, the
+                              data unit and the packer hold nothing,
+                              registered
 ==========  ================  =============================================
 
 The FIFO registers ``back_idle`` and stores into its macro only while that
@@ -671,10 +684,12 @@ source half of the trigger crossing asynchronously and is released on
 flight.
 
 A core-domain reset alone clears every encoder and both halves of every
-FIFO, discarding the data in them. The registers keep their values. While
-it lasts, and until the core domain has left reset, ``stall`` is low, the
-retire ports are ignored, and every hart counts as stopped and drained, so
-FLUSH and IDLE do not wait on it. OVF_COUNT keeps its value while the core
+FIFO, discarding the data in them. In each encoder this includes the data
+queue, the data compressor with its stride table, and the compressor's
+output queue. The registers keep their values. While it lasts, and until
+the core domain has left reset, ``stall`` is low, the retire and memory
+record ports are ignored, and every hart counts as stopped and drained,
+so FLUSH and IDLE do not wait on it. OVF_COUNT keeps its value while the core
 side of the hart's crossing is down, and then follows the encoder's count
 again, which the reset has cleared. After the reset, the first SYNC of
 each hart has reason restart and begins an entry-point frame. This
@@ -683,7 +698,9 @@ cut is dropped by the decoder at that entry point, and the gap is marked.
 
 A fabric-domain reset alone clears the registers (so every hart is
 disabled), the funnel, the sinks and both halves of every FIFO. The
-encoders discard their queues, maps and carries, and hold ``stall`` low.
+encoders discard their queues (the data queue and the compressor's output
+queue among them), maps, stride tables and carries, and hold ``stall``
+low.
 While it lasts, and until the fabric domain has left reset, PREADY is low,
 so no APB transfer completes, and the AXI outputs are idle. The AXI port
 is assumed to be reset with its interconnect.
@@ -777,8 +794,8 @@ hart with identical logic.
      - fabric to core
      - reset synchronizer (asynchronous clear, release on ``clk_core``)
      - ``make formal-pulse``
-   * - hart configuration, comparators, SYNC_PER, STALL_LIMIT, OVF_SPACE
-       (``cfg_*``)
+   * - hart configuration, data trace configuration, comparators,
+       SYNC_PER, STALL_LIMIT, OVF_SPACE (``cfg_*``)
      - fabric to core
      - quasi-static configuration, refused while the hart is enabled
      - ``make unit-regs`` (refusal), top-level configuration tests

@@ -18,6 +18,11 @@ module sbt_top #(
     rt_priv,
     rt_context,
     rt_cause,
+    mr_valid,
+    mr_block,
+    mr_offset,
+    mr_store,
+    mr_addr,
     stall,
     trigger,
     time_gray,
@@ -58,6 +63,7 @@ module sbt_top #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = SBT_LANES * NUM_HARTS;
+  localparam MEM_LANES = SBT_MEM_LANES * NUM_HARTS;
   localparam CFG_HART_W = SBT_FAB_CFG_HART_W;
   localparam CMP_ADDR_ALL_W = SBT_FAB_CMP_ADDR_N * SBT_FAB_CMP_ADDR_W;
   localparam CMP_CTX_ALL_W = SBT_FAB_CMP_CTX_N * SBT_FAB_CMP_CTX_W;
@@ -80,6 +86,13 @@ module sbt_top #(
   input wire [SBT_PRIV_W*LANES-1:0] rt_priv;
   input wire [SBT_CTX_W*LANES-1:0] rt_context;
   input wire [SBT_CAUSE_W*LANES-1:0] rt_cause;
+
+  // MEMORY RECORDS
+  input wire [MEM_LANES-1:0] mr_valid;
+  input wire [SBT_MEM_BLOCK_W*MEM_LANES-1:0] mr_block;
+  input wire [SBT_MEM_OFFSET_W*MEM_LANES-1:0] mr_offset;
+  input wire [MEM_LANES-1:0] mr_store;
+  input wire [SBT_ADDR_W*MEM_LANES-1:0] mr_addr;
   output wire [NUM_HARTS-1:0] stall;
   output wire [NUM_HARTS-1:0] trigger;
   input wire [SBT_TIME_W-1:0] time_gray;
@@ -122,6 +135,7 @@ module sbt_top #(
   wire rst_fabric_sync_n;
   wire [SBT_TIME_W-1:0] time_count;
   wire [CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
+  wire [SBT_CFG_DATA_W*NUM_HARTS-1:0] cfg_data;
   wire [SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
   wire [SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
   wire [SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
@@ -165,38 +179,44 @@ module sbt_top #(
   generate
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
       sbt_encoder u_encoder (
-          .clk_core       (clk_core),
-          .rst_core_n     (rst_core_sync_n),
-          .rt_valid       (rt_valid[hart*SBT_LANES+:SBT_LANES]),
-          .rt_start       (rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
-          .rt_count       (rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
-          .rt_size        (rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
-          .rt_kind        (rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
-          .rt_taken       (rt_taken[hart*SBT_LANES+:SBT_LANES]),
-          .rt_target      (rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
-          .rt_priv        (rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
-          .rt_context     (rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
-          .rt_cause       (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
-          .stall          (stall[hart]),
-          .trigger        (trigger[hart]),
-          .time_count     (time_count),
-          .cfg_hart       (cfg_hart[hart*CFG_HART_W+:CFG_HART_W]),
-          .cfg_sync_per   (cfg_sync_per),
+          .clk_core(clk_core),
+          .rst_core_n(rst_core_sync_n),
+          .rt_valid(rt_valid[hart*SBT_LANES+:SBT_LANES]),
+          .rt_start(rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_count(rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
+          .rt_size(rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
+          .rt_kind(rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
+          .rt_taken(rt_taken[hart*SBT_LANES+:SBT_LANES]),
+          .rt_target(rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_priv(rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
+          .rt_context(rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
+          .rt_cause(rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
+          .mr_valid(mr_valid[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_block(mr_block[hart*SBT_MEM_LANES*SBT_MEM_BLOCK_W+:SBT_MEM_LANES*SBT_MEM_BLOCK_W]),
+          .mr_offset      (mr_offset[hart*SBT_MEM_LANES*SBT_MEM_OFFSET_W+:SBT_MEM_LANES*SBT_MEM_OFFSET_W]),
+          .mr_store(mr_store[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_addr(mr_addr[hart*SBT_MEM_LANES*SBT_ADDR_W+:SBT_MEM_LANES*SBT_ADDR_W]),
+          .stall(stall[hart]),
+          .trigger(trigger[hart]),
+          .time_count(time_count),
+          .cfg_hart(cfg_hart[hart*CFG_HART_W+:CFG_HART_W]),
+          .cfg_data(cfg_data[hart*SBT_CFG_DATA_W+:SBT_CFG_DATA_W]),
+          .cfg_sync_per(cfg_sync_per),
           .cfg_stall_limit(cfg_stall_limit),
-          .cfg_ovf_space  (cfg_ovf_space),
-          .cfg_cmp_addr   (cfg_cmp_addr[hart*CMP_ADDR_ALL_W+:CMP_ADDR_ALL_W]),
-          .cfg_ctx_value  (cfg_ctx_value[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
-          .cfg_ctx_mask   (cfg_ctx_mask[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
-          .cfg_cmp_ctrl   (cfg_cmp_ctrl[hart*CMP_CTRL_W+:CMP_CTRL_W]),
-          .hart_enable    (hart_enable[hart]),
-          .fabric_reset   (fabric_in_reset[hart]),
-          .fifo_free      (fifo_free[hart*SBT_FAB_FREE_W+:SBT_FAB_FREE_W]),
-          .fifo_wr_valid  (fifo_wr_valid[hart]),
-          .fifo_wr_data   (fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
-          .fifo_wr_entry  (fifo_wr_entry[hart]),
-          .enc_idle       (enc_idle[hart]),
-          .back_idle      (back_idle[hart]),
-          .ovf_count_gray (ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
+          .cfg_ovf_space(cfg_ovf_space),
+          .cfg_cmp_addr(cfg_cmp_addr[hart*CMP_ADDR_ALL_W+:CMP_ADDR_ALL_W]),
+          .cfg_ctx_value(cfg_ctx_value[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
+          .cfg_ctx_mask(cfg_ctx_mask[hart*CMP_CTX_ALL_W+:CMP_CTX_ALL_W]),
+          .cfg_cmp_ctrl(cfg_cmp_ctrl[hart*CMP_CTRL_W+:CMP_CTRL_W]),
+          .hart_enable(hart_enable[hart]),
+          .fabric_reset(fabric_in_reset[hart]),
+          .fifo_free(fifo_free[hart*SBT_FAB_FREE_W+:SBT_FAB_FREE_W]),
+          .fifo_wr_valid(fifo_wr_valid[hart]),
+          .fifo_wr_data(fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
+          .fifo_wr_entry(fifo_wr_entry[hart]),
+          .enc_idle(enc_idle[hart]),
+          .back_idle(back_idle[hart]),
+          .ovf_count_gray(ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
       );
     end
   endgenerate
@@ -221,6 +241,7 @@ module sbt_top #(
       .ovf_count_gray (ovf_count_gray),
       .trigger        (trigger),
       .cfg_hart       (cfg_hart),
+      .cfg_data       (cfg_data),
       .cfg_sync_per   (cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space  (cfg_ovf_space),

@@ -51,7 +51,8 @@ proc fail {text} {
 # UNIT SIZES
 # Cells are counted by the module that holds them in the synthesized
 # netlist, with macros and blackboxed blocks apart. Budgets are in ASAP7
-# cells without macros, and the two queues share one budget.
+# cells without macros. The two queues share one budget, and the data unit
+# has one for its data queue and compressor together.
 proc visit {module path} {
   global size_own size_children size_copies size_whole encoder_paths
   dict incr size_copies $module
@@ -115,11 +116,14 @@ proc report_sizes {top netlist} {
       incr queue_cells $cells
       incr queue_macros $macros
     }
-    set label [expr {$module in [list $top sbt_encoder] ? "$module own logic" : $module}]
+    set label [expr {$module in [list $top sbt_encoder sbt_enc_data] ? "$module own logic" : $module}]
     set budget [expr {[dict exists $budgets $module] ? [dict get $budgets $module] : 30000}]
     size_row $label $copies $cells $macros $budget
     if {$module eq "sbt_encoder"} {
       size_row "sbt_encoder whole" $copies {*}[dict get $size_whole $module] 120000
+    }
+    if {$module eq "sbt_enc_data"} {
+      size_row "sbt_enc_data whole" $copies {*}[dict get $size_whole $module] 30000
     }
   }
   if {$queue_cells || $queue_macros} {

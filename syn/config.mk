@@ -15,7 +15,8 @@ SBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export SBT_UNIT ?= top
 SBT_FABRIC_TOP ?= sbt_fabric
 SBT_ENCODER_UNITS = sbt_frontend sbt_ingress sbt_filter sbt_sync sbt_sync_count sbt_ras sbt_bmap \
-  sbt_evq sbt_bq sbt_backend sbt_addr sbt_jtc sbt_former sbt_packer
+  sbt_items sbt_evq sbt_bq sbt_enc_data sbt_dq sbt_dcmp sbt_backend sbt_addr sbt_jtc sbt_former \
+  sbt_packer
 
 ifeq ($(SBT_UNIT),enc_front)
   export DESIGN_NAME = sbt_frontend

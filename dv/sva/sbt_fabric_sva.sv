@@ -683,6 +683,47 @@ module sbt_ovf_count_sva #(
 
 endmodule
 
+// QUASI-STATIC CONFIGURATION
+// An encoder samples its configuration when its enable rises and reads it
+// until it has drained, so the registers must hold it over that time.
+module sbt_cfg_static_sva #(
+    parameter NUM_HARTS = 8,
+    parameter HART_W = 29,
+    parameter DATA_W = 7
+) (
+    input logic                        clk_fabric,
+    input logic                        rst_fabric_n,
+    input logic [       NUM_HARTS-1:0] hart_enable,
+    input logic [       NUM_HARTS-1:0] hart_done,
+    input logic [HART_W*NUM_HARTS-1:0] cfg_hart,
+    input logic [DATA_W*NUM_HARTS-1:0] cfg_data
+);
+
+  // Values of the cycle before
+  logic [NUM_HARTS-1:0] busy_last;
+  logic [HART_W*NUM_HARTS-1:0] cfg_hart_last;
+  logic [DATA_W*NUM_HARTS-1:0] cfg_data_last;
+
+  always @(posedge clk_fabric) begin
+    busy_last <= hart_enable | ~hart_done;
+    cfg_hart_last <= cfg_hart;
+    cfg_data_last <= cfg_data;
+  end
+
+  for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_hart
+    a_hart_cfg_static :
+    assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+        (hart_enable[hart] || !hart_done[hart]) && busy_last[hart] |->
+        cfg_hart[hart*HART_W+:HART_W] == cfg_hart_last[hart*HART_W+:HART_W]);
+
+    a_data_cfg_static :
+    assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
+        (hart_enable[hart] || !hart_done[hart]) && busy_last[hart] |->
+        cfg_data[hart*DATA_W+:DATA_W] == cfg_data_last[hart*DATA_W+:DATA_W]);
+  end
+
+endmodule
+
 // BINDINGS
 // A unit build that holds only the funnel defines SBT_SVA_FUNNEL_ONLY.
 `ifndef SBT_SVA_FUNNEL_ONLY
@@ -795,5 +836,18 @@ bind sbt_regs sbt_apb_sva u_apb_sva (
     .prdata      (prdata),
     .pready      (pready),
     .pslverr     (pslverr)
+);
+
+bind sbt_regs sbt_cfg_static_sva #(
+    .NUM_HARTS(NUM_HARTS),
+    .HART_W   (HART_W),
+    .DATA_W   (DATA_W)
+) u_cfg_static_sva (
+    .clk_fabric  (clk_fabric),
+    .rst_fabric_n(rst_fabric_n),
+    .hart_enable (hart_enable),
+    .hart_done   (hart_done),
+    .cfg_hart    (cfg_hart),
+    .cfg_data    (cfg_data)
 );
 `endif

@@ -13,6 +13,8 @@ gold-nomatch sbt_reg_hart_lock*
 gate-nomatch sbt_reg_hart_lock*
 gold-nomatch sbt_reg_is_hart_cfg
 gate-nomatch sbt_reg_is_hart_cfg
+gold-nomatch sbt_reg_is_hart_dcfg
+gate-nomatch sbt_reg_is_hart_dcfg
 gold-nomatch sbt_reg_is_cmp
 gate-nomatch sbt_reg_is_cmp
 gold-nomatch sbt_reg_hart_present

@@ -1,4 +1,4 @@
-// Per-hart trace encoder, the front-end and back-end layout units.
+// Per-hart trace encoder, the front-end, data and back-end layout units.
 
 module sbt_encoder (
     clk_core,
@@ -13,10 +13,16 @@ module sbt_encoder (
     rt_priv,
     rt_context,
     rt_cause,
+    mr_valid,
+    mr_block,
+    mr_offset,
+    mr_store,
+    mr_addr,
     stall,
     trigger,
     time_count,
     cfg_hart,
+    cfg_data,
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
@@ -54,6 +60,12 @@ module sbt_encoder (
   input wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   input wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   input wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  input wire [SBT_MEM_LANES-1:0] mr_valid;
+  input wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  input wire [SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  input wire [SBT_MEM_LANES-1:0] mr_store;
+  input wire [SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
+  input wire [SBT_CFG_DATA_W-1:0] cfg_data;
   output wire stall;
   output wire trigger;
   input wire [SBT_TIME_W-1:0] time_count;
@@ -85,6 +97,17 @@ module sbt_encoder (
   wire sbt_enc_fe_idle;
   wire sbt_enc_back_idle;
 
+  // FRONT END TO DATA UNIT
+  wire [SBT_DQ_PUSH_W-1:0] sbt_enc_dq_push;
+  wire [SBT_MEM_LANES*SBT_DE_W-1:0] sbt_enc_dq_data;
+  wire [SBT_DQ_PUSH_W-1:0] sbt_enc_dq_take;
+
+  // DATA UNIT TO BACK END
+  wire [SBT_DP_PUSH_W-1:0] sbt_enc_dp_push;
+  wire [SBT_DP_LANES*SBT_DP_W-1:0] sbt_enc_dp_data;
+  wire [SBT_DP_PUSH_W-1:0] sbt_enc_dp_take;
+  wire sbt_enc_data_idle;
+
   sbt_frontend u_frontend (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
@@ -98,6 +121,11 @@ module sbt_encoder (
       .rt_priv(rt_priv),
       .rt_context(rt_context),
       .rt_cause(rt_cause),
+      .mr_valid(mr_valid),
+      .mr_block(mr_block),
+      .mr_offset(mr_offset),
+      .mr_store(mr_store),
+      .mr_addr(mr_addr),
       .stall(stall),
       .trigger(trigger),
       .time_count(time_count),
@@ -109,6 +137,7 @@ module sbt_encoder (
       .cfg_ctx_value(cfg_ctx_value),
       .cfg_ctx_mask(cfg_ctx_mask),
       .cfg_cmp_ctrl(cfg_cmp_ctrl),
+      .cfg_data(cfg_data),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .fifo_free(fifo_free),
@@ -118,14 +147,34 @@ module sbt_encoder (
       .bp_data(sbt_enc_bp_data),
       .evq_take(sbt_enc_evq_take),
       .bq_take(sbt_enc_bq_take),
+      .dq_push(sbt_enc_dq_push),
+      .dq_data(sbt_enc_dq_data),
+      .dq_take(sbt_enc_dq_take),
       .fe_idle(sbt_enc_fe_idle),
       .ovf_count_gray(ovf_count_gray)
+  );
+
+  sbt_enc_data u_data (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .cfg_hart(cfg_hart),
+      .cfg_data(cfg_data),
+      .hart_enable(hart_enable),
+      .fabric_reset(fabric_reset),
+      .dq_push(sbt_enc_dq_push),
+      .dq_data(sbt_enc_dq_data),
+      .dq_take(sbt_enc_dq_take),
+      .dp_push(sbt_enc_dp_push),
+      .dp_data(sbt_enc_dp_data),
+      .dp_take(sbt_enc_dp_take),
+      .data_idle(sbt_enc_data_idle)
   );
 
   sbt_enc_back u_back (
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
+      .cfg_data(cfg_data),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .me_push(sbt_enc_me_push),
@@ -138,11 +187,16 @@ module sbt_encoder (
       .fifo_wr_valid(fifo_wr_valid),
       .fifo_wr_data(fifo_wr_data),
       .fifo_wr_entry(fifo_wr_entry),
+      .dp_push(sbt_enc_dp_push),
+      .dp_data(sbt_enc_dp_data),
+      .dp_take(sbt_enc_dp_take),
+      .data_idle(sbt_enc_data_idle),
       .back_idle(sbt_enc_back_idle)
   );
 
-  // The front end counts both queues' credits, so it is idle only when
-  // every entry it wrote has been read.
+  // The front end counts every queue's credits, so it is idle only when
+  // every entry it wrote has been read. The back end's idle already waits
+  // for the data unit.
   assign enc_idle  = sbt_enc_fe_idle && sbt_enc_back_idle;
   assign back_idle = sbt_enc_back_idle;
 

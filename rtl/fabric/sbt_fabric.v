@@ -19,6 +19,7 @@ module sbt_fabric #(
     ovf_count_gray,
     trigger,
     cfg_hart,
+    cfg_data,
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
@@ -86,6 +87,7 @@ module sbt_fabric #(
 
   // QUASI-STATIC CONFIGURATION
   output wire [CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
+  output wire [SBT_CFG_DATA_W*NUM_HARTS-1:0] cfg_data;
   output wire [SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
   output wire [SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
   output wire [SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
@@ -270,6 +272,7 @@ module sbt_fabric #(
       .pready         (pready),
       .pslverr        (pslverr),
       .cfg_hart       (cfg_hart),
+      .cfg_data       (cfg_data),
       .cfg_sync_per   (cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space  (cfg_ovf_space),

@@ -13,6 +13,7 @@ module sbt_regs (
     pready,
     pslverr,
     cfg_hart,
+    cfg_data,
     cfg_sync_per,
     cfg_stall_limit,
     cfg_ovf_space,
@@ -46,6 +47,7 @@ module sbt_regs (
 
   // Shared include files declare more constants than one module uses.
   /* verilator lint_off UNUSEDPARAM */
+  `include "sbt_defs.vh"
   `include "sbt_fab_defs.vh"
   `include "sbt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -54,11 +56,13 @@ module sbt_regs (
   parameter BUF_BYTES = 65536;
 
   localparam HART_W = SBT_FAB_CFG_HART_W;
+  localparam DATA_W = SBT_CFG_DATA_W;
   localparam REG_W = SBT_FAB_APB_DATA_W;
   localparam WORD_W = SBT_FAB_REG_ADDR_W - 2;
   localparam REG_HIGH_W = SBT_FAB_APB_ADDR_W - SBT_FAB_REG_ADDR_W - 1;
   localparam [SBT_FAB_WINDOW_ADDR_W:0] WINDOW_LIMIT = BUF_BYTES[SBT_FAB_WINDOW_ADDR_W:0];
   localparam [WORD_W-1:0] HART_CFG_WORD = SBT_REG_HART_CFG[SBT_FAB_REG_ADDR_W-1:2];
+  localparam [WORD_W-1:0] HART_DCFG_WORD = SBT_REG_HART_DCFG[SBT_FAB_REG_ADDR_W-1:2];
   localparam [WORD_W-1:0] OVF_COUNT_WORD = SBT_REG_OVF_COUNT[SBT_FAB_REG_ADDR_W-1:2];
   localparam [SBT_FAB_HART_ID_W:0] HART_COUNT = NUM_HARTS[SBT_FAB_HART_ID_W:0];
   localparam [SBT_FAB_APB_STRB_W-1:0] FULL_STROBE = {SBT_FAB_APB_STRB_W{1'b1}};
@@ -106,6 +110,7 @@ module sbt_regs (
 
   // ENCODERS AND FIFOS
   output wire [HART_W*NUM_HARTS-1:0] cfg_hart;
+  output wire [DATA_W*NUM_HARTS-1:0] cfg_data;
   output wire [SBT_FAB_SYNC_PER_W-1:0] cfg_sync_per;
   output wire [SBT_FAB_STALL_LIMIT_W-1:0] cfg_stall_limit;
   output wire [SBT_FAB_OVF_SPACE_W-1:0] cfg_ovf_space;
@@ -153,6 +158,7 @@ module sbt_regs (
   reg [REG_W-1:0] sbt_reg_size_lo;
   reg [REG_W-1:0] sbt_reg_size_hi;
   reg [HART_W-1:0] sbt_reg_hart_cfg[0:SBT_FAB_MAX_HARTS-1];  // absent harts keep the reset value
+  reg [DATA_W-1:0] sbt_reg_hart_dcfg[0:SBT_FAB_MAX_HARTS-1];
   reg [NUM_HARTS-1:0] sbt_reg_trig_status;
 
   // TRANSFER STATE
@@ -171,6 +177,7 @@ module sbt_regs (
   wire [SBT_FAB_HART_ID_W-1:0] sbt_reg_hart;
   wire sbt_reg_hart_present;
   wire sbt_reg_is_hart_cfg;
+  wire sbt_reg_is_hart_dcfg;
   wire sbt_reg_is_ovf_count;
   wire [SBT_FAB_HART_ID_W-1:0] sbt_reg_cmp_hart;
   wire sbt_reg_is_cmp;
@@ -190,6 +197,8 @@ module sbt_regs (
   wire sbt_reg_write;
   wire [HART_W-1:0] sbt_reg_cfg_value;
   wire sbt_reg_cfg_ok;
+  wire [DATA_W-1:0] sbt_reg_dcfg_value;
+  wire sbt_reg_dcfg_ok;
   wire sbt_reg_idle;
   wire sbt_reg_all_done;
   wire sbt_reg_ctrl_end;
@@ -207,7 +216,7 @@ module sbt_regs (
     end
   endgenerate
 
-  // HART_CFG and the comparators of a hart stay fixed from its enable until
+  // HART_CFG, HART_DCFG and the comparators of a hart stay fixed from its enable until
   // it has drained, so the encoder sees the values it sampled.
   assign sbt_reg_hart_lock = ({SBT_FAB_MAX_HARTS{sbt_reg_en}} & sbt_reg_hart_en_all) |
       {SBT_FAB_MAX_HARTS{sbt_reg_flush}} | ~sbt_reg_hart_done_all;
@@ -225,6 +234,8 @@ module sbt_regs (
   assign sbt_reg_hart_present = ({1'b0, sbt_reg_hart} < HART_COUNT);
   assign sbt_reg_is_hart_cfg = (sbt_reg_word[WORD_W-1:SBT_FAB_HART_ID_W] ==
       HART_CFG_WORD[WORD_W-1:SBT_FAB_HART_ID_W]) & sbt_reg_hart_present;
+  assign sbt_reg_is_hart_dcfg = (sbt_reg_word[WORD_W-1:SBT_FAB_HART_ID_W] ==
+      HART_DCFG_WORD[WORD_W-1:SBT_FAB_HART_ID_W]) & sbt_reg_hart_present;
   assign sbt_reg_is_ovf_count = (sbt_reg_word[WORD_W-1:SBT_FAB_HART_ID_W] ==
       OVF_COUNT_WORD[WORD_W-1:SBT_FAB_HART_ID_W]) & sbt_reg_hart_present;
   assign sbt_reg_ovf_value = ovf_count[sbt_reg_hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W];
@@ -268,6 +279,14 @@ module sbt_regs (
        (sbt_reg_cfg_value[SBT_HART_CFG_JTC_LSB+:SBT_HART_CFG_JTC_WIDTH] == 5'd16)) &
       (sbt_reg_cfg_value[SBT_HART_CFG_RAS_LSB+:SBT_HART_CFG_RAS_WIDTH] <= RAS_MAX);
 
+  // HART_DCFG VALUE CHECK
+  assign sbt_reg_dcfg_value = pwdata[DATA_W-1:0];
+  assign sbt_reg_dcfg_ok =
+      (sbt_reg_dcfg_value[SBT_HART_DCFG_TABLE_LSB+:SBT_HART_DCFG_TABLE_WIDTH] == 5'd0) |
+      (sbt_reg_dcfg_value[SBT_HART_DCFG_TABLE_LSB+:SBT_HART_DCFG_TABLE_WIDTH] == 5'd4) |
+      (sbt_reg_dcfg_value[SBT_HART_DCFG_TABLE_LSB+:SBT_HART_DCFG_TABLE_WIDTH] == 5'd8) |
+      (sbt_reg_dcfg_value[SBT_HART_DCFG_TABLE_LSB+:SBT_HART_DCFG_TABLE_WIDTH] == 5'd16);
+
   // READ VALUE, MAP AND REFUSAL
   always @(*) begin
     sbt_reg_mapped     = 1'b0;
@@ -282,6 +301,12 @@ module sbt_regs (
         sbt_reg_locked     = sbt_reg_hart_lock[sbt_reg_hart];
         sbt_reg_bad_value  = ~sbt_reg_cfg_ok;
         sbt_reg_read_value = {{(REG_W - HART_W) {1'b0}}, sbt_reg_hart_cfg[sbt_reg_hart]};
+      end else if (sbt_reg_is_hart_dcfg) begin
+        sbt_reg_mapped     = 1'b1;
+        sbt_reg_writable   = 1'b1;
+        sbt_reg_locked     = sbt_reg_hart_lock[sbt_reg_hart];
+        sbt_reg_bad_value  = ~sbt_reg_dcfg_ok;
+        sbt_reg_read_value = {{(REG_W - DATA_W) {1'b0}}, sbt_reg_hart_dcfg[sbt_reg_hart]};
       end else if (sbt_reg_is_ovf_count) begin
         sbt_reg_mapped     = 1'b1;
         sbt_reg_read_value = sbt_reg_ovf_value;
@@ -541,6 +566,17 @@ module sbt_regs (
     end
   end
 
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin : p_dcfg_reset
+      integer hart;
+      for (hart = 0; hart < SBT_FAB_MAX_HARTS; hart = hart + 1) begin
+        sbt_reg_hart_dcfg[hart] <= SBT_RST_HART_DCFG[DATA_W-1:0];
+      end
+    end else if (sbt_reg_write && sbt_reg_is_hart_dcfg) begin
+      sbt_reg_hart_dcfg[sbt_reg_hart] <= sbt_reg_dcfg_value;
+    end
+  end
+
   // TRIGGER STATUS
   // A pulse in the cycle of a clearing write wins, so no trigger is lost.
   assign sbt_reg_trig_clear = {NUM_HARTS{sbt_reg_write & ({sbt_reg_word, 2'b00} ==
@@ -633,6 +669,7 @@ module sbt_regs (
   generate
     for (hart_index = 0; hart_index < NUM_HARTS; hart_index = hart_index + 1) begin : g_hart
       assign cfg_hart[hart_index*HART_W+:HART_W] = sbt_reg_hart_cfg[hart_index];
+      assign cfg_data[hart_index*DATA_W+:DATA_W] = sbt_reg_hart_dcfg[hart_index];
       assign hart_enable[hart_index] = sbt_reg_en & sbt_reg_hart_en[hart_index];
       assign fun_weights[hart_index*SBT_FAB_WEIGHT_W+:SBT_FAB_WEIGHT_W] =
           sbt_reg_weights[hart_index*SBT_FAB_WEIGHT_W+:SBT_FAB_WEIGHT_W];

@@ -1,6 +1,6 @@
 // Low VA bits sign-extended to a canonical 64-bit address
 
-function [SBT_ADDR_W-1:0] sbt_canonical;
+function automatic [SBT_ADDR_W-1:0] sbt_canonical;
   input [SBT_ADDR_W-1:0] addr;
   input [1:0] va_code;
   begin

@@ -21,6 +21,7 @@ module tb_sbt_regs;
   localparam logic [16:0] REG_TRIG_STATUS = 17'h048;
   localparam logic [16:0] WINDOW = 17'h10000;
   localparam logic [16:0] REG_HART_CFG = 17'h100;
+  localparam logic [16:0] REG_HART_DCFG = 17'h120;
   localparam logic [16:0] REG_CMP = 17'h200;
   localparam int CMP_STRIDE = 64;
   localparam int CMP_WORDS = 13;  // 0x200 to 0x230 of each hart
@@ -31,6 +32,7 @@ module tb_sbt_regs;
   localparam logic [31:0] ID_VALUE = 32'h5b7e_0100;
   localparam logic [31:0] HART_CFG_RESET = 32'h0f00_1040;
   localparam logic [31:0] HART_CFG_OTHER = 32'h0f10_8827;  // VA 39, BMAP 16, JTC 4, RAS 4
+  localparam logic [31:0] HART_DCFG_MASK = 32'h0000_007f;
 
   // DUT SIGNALS
   logic                     clk_fabric = 1'b0;
@@ -45,6 +47,7 @@ module tb_sbt_regs;
   logic                     pready;
   logic                     pslverr;
   logic [ 29*NUM_HARTS-1:0] cfg_hart;
+  logic [  7*NUM_HARTS-1:0] cfg_data;
   logic [             16:0] cfg_sync_per;
   logic [             15:0] cfg_stall_limit;
   logic [              7:0] cfg_ovf_space;
@@ -83,6 +86,7 @@ module tb_sbt_regs;
       .pready         (pready),
       .pslverr        (pslverr),
       .cfg_hart       (cfg_hart),
+      .cfg_data       (cfg_data),
       .cfg_sync_per   (cfg_sync_per),
       .cfg_stall_limit(cfg_stall_limit),
       .cfg_ovf_space  (cfg_ovf_space),
@@ -144,6 +148,7 @@ module tb_sbt_regs;
 
   // EXPECTED STATE
   logic [31:0] exp_cmp[NUM_HARTS][CMP_WORDS];
+  logic [31:0] exp_dcfg[NUM_HARTS];
   logic [NUM_HARTS-1:0] exp_trig;
   int unsigned errors = 0;
   int unsigned transfers = 0;
@@ -185,6 +190,18 @@ module tb_sbt_regs;
   function automatic bit ctrl_refused(logic [31:0] value);
     return (value[13:12] != 2'd0 && value[3:2] != 2'd0) ||
         (value[15:14] != 2'd0 && value[7:6] != 2'd0);
+  endfunction
+
+  // HART_DCFG takes any MODE and a TABLE of 0, 4, 8 or 16 entries.
+  function automatic bit dcfg_refused(logic [31:0] value);
+    return !(value[6:2] inside {5'd0, 5'd4, 5'd8, 5'd16});
+  endfunction
+
+  function automatic logic [31:0] random_dcfg();
+    logic [31:0] value;
+    value = $urandom;
+    value[6:2] = 5'(4 << $urandom_range(0, 2)) & {5{$urandom_range(0, 3) != 0}};
+    return value;
   endfunction
 
   function automatic logic [31:0] random_ctrl();
@@ -281,6 +298,8 @@ module tb_sbt_regs;
       end
       if (cfg_cmp_ctrl[h*16+:16] !== exp_cmp[h][CMP_CTRL_INDEX][15:0])
         fail($sformatf("%s: cfg_cmp_ctrl of hart %0d is 0x%04h", when, h, cfg_cmp_ctrl[h*16+:16]));
+      if (cfg_data[h*7+:7] !== exp_dcfg[h][6:0])
+        fail($sformatf("%s: cfg_data of hart %0d is 0x%02h", when, h, cfg_data[h*7+:7]));
     end
   endtask
 
@@ -289,10 +308,13 @@ module tb_sbt_regs;
       for (int i = 0; i < CMP_WORDS; i++)
         read_check(cmp_addr(h, i), exp_cmp[h][i], $sformatf("%s %s", when, cmp_name(h, i)));
     read_check(REG_TRIG_STATUS, 32'(exp_trig), $sformatf("%s TRIG_STATUS", when));
+    for (int h = 0; h < NUM_HARTS; h++)
+      read_check(REG_HART_DCFG + 17'(4 * h), exp_dcfg[h], $sformatf("%s HART_DCFG[%0d]", when, h));
   endtask
 
   function automatic void expect_reset();
     for (int h = 0; h < NUM_HARTS; h++) for (int i = 0; i < CMP_WORDS; i++) exp_cmp[h][i] = '0;
+    for (int h = 0; h < NUM_HARTS; h++) exp_dcfg[h] = '0;
     exp_trig = '0;
   endfunction
 
@@ -311,6 +333,12 @@ module tb_sbt_regs;
       write_ok(cmp_addr(hart, i), value, cmp_name(hart, i));
       exp_cmp[hart][i] = value & word_mask(i);
     end
+    write_dcfg(hart, random_dcfg(), "");
+  endtask
+
+  task automatic write_dcfg(int hart, logic [31:0] value, string why);
+    write_ok(REG_HART_DCFG + 17'(4 * hart), value, $sformatf("HART_DCFG[%0d] %s", hart, why));
+    exp_dcfg[hart] = value & HART_DCFG_MASK;
   endtask
 
   task automatic pulse(logic [NUM_HARTS-1:0] bits);
@@ -338,6 +366,11 @@ module tb_sbt_regs;
         write_refused(cmp_addr(h, i), $urandom, $sformatf(
                       "unmapped comparator word %0d of hart %0d", i, h));
       end
+    end
+    for (int h = NUM_HARTS; h < MAX_HARTS; h++) begin
+      read_refused(REG_HART_DCFG + 17'(4 * h), $sformatf("HART_DCFG of absent hart %0d", h));
+      write_refused(REG_HART_DCFG + 17'(4 * h), 32'h1, $sformatf("HART_DCFG of absent hart %0d", h
+                    ));
     end
     read_refused(17'h0004c, "word after TRIG_STATUS");
     read_refused(17'h001fc, "word below the comparators");
@@ -427,6 +460,8 @@ module tb_sbt_regs;
                     $sformatf("%s %s", cmp_name(hart, i), why));
     write_refused(REG_HART_CFG + 17'(4 * hart), HART_CFG_OTHER, $sformatf(
                   "HART_CFG[%0d] %s", hart, why));
+    write_refused(REG_HART_DCFG + 17'(4 * hart), exp_dcfg[hart] ^ 32'h3, $sformatf(
+                  "HART_DCFG[%0d] %s", hart, why));
   endtask
 
   task automatic expect_open(int hart, string why);
@@ -436,6 +471,7 @@ module tb_sbt_regs;
       write_ok(cmp_addr(hart, i), value, $sformatf("%s %s", cmp_name(hart, i), why));
       exp_cmp[hart][i] = value & word_mask(i);
     end
+    write_dcfg(hart, random_dcfg(), why);
   endtask
 
   task automatic test_locks();
@@ -547,6 +583,51 @@ module tb_sbt_regs;
     read_check(cmp_addr(NUM_HARTS - 1, CMP_CTRL_INDEX), 32'h0, "first transfer after reset");
     check_all_reads("after reset");
     read_check(REG_HART_CFG, HART_CFG_RESET, "HART_CFG after reset");
+    for (int h = 0; h < NUM_HARTS; h++)
+      read_check(REG_HART_DCFG + 17'(4 * h), 32'h0, $sformatf("HART_DCFG[%0d] after reset", h));
+  endtask
+
+  // HART_DCFG: every code of bits 6:0 on one hart, then the refused and
+  // the accepted table sizes on every hart.
+  task automatic test_data_config();
+    int hart;
+    int refused = 0;
+    int refused_sizes[3] = '{3, 5, 17};
+    int table_sizes  [4] = '{0, 4, 8, 16};
+
+    hart = $urandom_range(0, NUM_HARTS - 1);
+    for (int code = 0; code < 128; code++) begin
+      logic [31:0] rdata;
+      bit error;
+      logic [31:0] value;
+      value = {25'($urandom), 7'(code)};
+      transfer(1'b1, REG_HART_DCFG + 17'(4 * hart), value, 4'hf, rdata, error);
+      if (error != dcfg_refused(value))
+        fail($sformatf("HART_DCFG code 0x%02h %s", code, error ? "refused" : "accepted"));
+      if (!dcfg_refused(value)) exp_dcfg[hart] = value & HART_DCFG_MASK;
+      else refused++;
+      read_check(REG_HART_DCFG + 17'(4 * hart), exp_dcfg[hart], $sformatf(
+                 "HART_DCFG[%0d] after code 0x%02h", hart, code));
+      check_outputs($sformatf("HART_DCFG code 0x%02h", code));
+    end
+    if (refused != 128 - 4 * 4) fail($sformatf("%0d HART_DCFG codes refused", refused));
+
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      foreach (refused_sizes[i])
+      write_refused(REG_HART_DCFG + 17'(4 * h), {25'h0, 5'(refused_sizes[i]), 2'($urandom)},
+                    $sformatf("HART_DCFG[%0d] with TABLE %0d", h, refused_sizes[i]));
+      check_outputs("refused TABLE");
+      for (int mode = 0; mode < 4; mode++) begin
+        foreach (table_sizes[i]) begin
+          write_dcfg(h, {25'h0, 5'(table_sizes[i]), 2'(mode)}, $sformatf(
+                     "with TABLE %0d", table_sizes[i]));
+          read_check(REG_HART_DCFG + 17'(4 * h), exp_dcfg[h], $sformatf("HART_DCFG[%0d]", h));
+        end
+      end
+      write_dcfg(h, random_dcfg(), "random");
+    end
+    check_all_reads("HART_DCFG");
+    check_outputs("HART_DCFG");
   endtask
 
   // CONFIGURATION REGISTERS
@@ -709,6 +790,7 @@ module tb_sbt_regs;
     test_trigger_status();
     test_locks();
     test_ctrl_codes();
+    test_data_config();
     test_reset();
     test_window();
     test_config_reset();

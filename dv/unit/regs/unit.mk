@@ -7,7 +7,7 @@ UNIT_REGS_SEEDS := 1 2 3
 UNIT_REGS_SRC := dv/unit/regs/tb_sbt_regs.sv rtl/fabric/sbt_regs.v dv/sva/sbt_fabric_sva.sv
 UNIT_REGS_SYNC_SRC := dv/unit/regs/tb_sbt_pulse_sync.sv rtl/lib/sbt_sync_cell.v \
   rtl/lib/sbt_pulse_sync.v
-UNIT_REGS_DEPS := rtl/include/sbt_regs.vh rtl/include/sbt_fab_defs.vh
+UNIT_REGS_DEPS := rtl/include/sbt_regs.vh rtl/include/sbt_fab_defs.vh rtl/include/sbt_defs.vh
 UNIT_REGS_FLAGS := --binary --timing --assert -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include \
   --no-sched-zero-delay --x-assign unique --x-initial unique
 
