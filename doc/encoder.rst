@@ -1,10 +1,14 @@
 Encoder microarchitecture
 =========================
 
-Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at two
-queues, and it is built as two layout units: the front end
-(``sbt_frontend``) and the back-end unit (``sbt_enc_back``), which holds
-both queues (``sbt_evq``, ``sbt_bq``) and the back end (``sbt_backend``).
+Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at its
+queues, and it is built as three layout units: the front end
+(``sbt_frontend``), the data unit (``sbt_enc_data``), which holds the data
+queue and the data compressor, and the back-end unit (``sbt_enc_back``),
+which holds the main and barrier queues (``sbt_evq``, ``sbt_bq``), the
+data packet output queue and the back end (``sbt_backend``). The data unit
+is used only while data trace is on (see Front-end data items, Data unit
+and Back-end data path).
 
 The front end (``sbt_frontend``) takes one group a cycle and never
 stalls. It holds the ingress, the filter, sync control, the branch map
@@ -74,10 +78,12 @@ port              dir   width  description
 clk_core          in    1      core clock
 rst_core_n        in    1      synchronized core-domain reset
 rt_*              in           the hart's four retire lanes, as at ``sbt_top``
+mr_*              in           the hart's four memory record lanes, as at ``sbt_top``
 stall             out   1      stall request to the core
 trigger           out   1      comparator trigger, one pulse per matching group
 time_count        in    64     binary timebase from ``sbt_timebase``
 cfg_hart          in    29     HART_CFG of the hart, quasi-static
+cfg_data          in    7      HART_DCFG bits 6:0 of the hart, quasi-static
 cfg_sync_per      in    17     SYNC_PER, quasi-static
 cfg_stall_limit   in    16     STALL_LIMIT, quasi-static
 cfg_ovf_space     in    8      OVF_SPACE, quasi-static
@@ -746,6 +752,106 @@ bus's maximum delay check, the clock insertion (minimum and maximum at
 each corner), cells, macros, area, utilization, the DRC count, run time
 and peak memory. The report fails on a missing unit, report or section.
 
+Front-end data items
+--------------------
+
+Data items in the front end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory records of a group are registered in stage 1 with its block
+records and carried by ``sbt_items`` to stage 7. Stage 1 also forms each
+record's table index from the low five bits of its block's start and its
+offset, so only a 5-bit add is needed. Carries move upward only, so these
+bits equal bits 4:1 of the full instruction address.
+
+An item is traced when its block record is traced as a block by the lane
+walk in stage 4 and the data mode selects its kind. This is the same
+per-lane decision that sets the record bits handed to stage 5, so trap
+records, filtered blocks, the record at which tracing ends and blocks seen
+while the trace is closed send no items. Items of a dropped group are
+dropped with it.
+
+Data credits
+~~~~~~~~~~~~
+
+Admission keeps a third credit count beside the main and barrier counts,
+for the data queue (SBT_DQ_DEPTH, 64 entries). A group is charged one
+entry for each traced item, or one entry when it has barriers and no item.
+One credit is held back for a periodic SYNC, as for the barrier queue,
+because stage 5 can place that SYNC in a group that has neither an item
+nor a barrier, and the group then needs a count entry. A group refused by
+any of the three queues is dropped whole and starts an overflow like any
+other.
+
+The overflow marker also waits for 6 data credits (its own count entry,
+the held-back credit and four entries for the first group after it). A
+stop marker that closes an open trace writes one count entry, and it waits
+for 2 data credits.
+
+The data unit returns its take (0 to 4 entries) through a register, and
+the take selects one of five precomputed sums, so it reaches only the
+credit flops. Credits are one cycle conservative, as for the other queues.
+``fe_idle`` also needs every data credit back.
+
+With the data mode off no entry is written and no data credit is charged
+or checked, so every stream stays as it was.
+
+Forming the data-queue entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 6 forms up to four entries from the traced items and the final
+barrier codes of the group (the periodic SYNC included), and stage 7
+registers them. Stage 8 in ``sbt_frontend`` drives ``dq_push`` and
+``dq_data``, and the port's own fabric reset clears ``dq_push`` as it
+clears ``bp_push``.
+
+The entries follow the items in program order. Because a lane's barrier is
+written ahead of the lane's items, each entry's BEFORE counts the barrier
+lanes after the previous item's block up to and including its own block.
+The last entry's AFTER counts the barrier lanes behind it. A group with
+barriers and no item writes one entry with ITEM clear and the count in
+AFTER. The BEFORE and AFTER fields of a group's entries therefore add up to
+its ``bp_push``.
+
+Data items also count toward SYNC_PER. Stage 7 adds each lane's traced
+items to the packet count of that lane, after the lane's barrier, so an
+aligned SYNC leaves the items of its own block and later blocks in the
+count.
+
+Stall threshold of the data queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stall rises when the free data credits, less this cycle's charges, fall
+below 18 plus 4 for each group in stages 1 to 3. The 18 covers four groups
+of four entries after the stall decision (three that the core presents
+after the registered ``stall`` and one because the decision is a cycle
+old) and two held-back credits. The marker in stall mode also waits until
+the data credits are above that threshold. The threshold counts only while
+the data mode is on.
+
+Stage table changes
+~~~~~~~~~~~~~~~~~~~
+
+==========  =========================================================
+stage       added work
+==========  =========================================================
+1           memory records registered, table index formed
+4           item selection by mode, data demand, data-queue admission
+            and credits, data-queue stall threshold
+5           traced items registered, periodic SYNC's count entry
+            charged when the group has neither an item nor a barrier
+6           data entries formed with their barrier counts
+7           data entries registered, items added to the packet count
+8           ``dq_push`` and ``dq_data`` registered
+==========  =========================================================
+
+The unit test (``make unit-frontend``) checks every data entry against a
+reference in the testbench that forms them from the rules above: items on
+both sides of a trap record, the items of an untraced block, loads only
+and stores only, groups with barriers and no item, a data-queue overflow
+with loads in the recovery group, and stall mode with a trap record and
+four items in every group while the data queue drains one entry a cycle.
+
 Data unit
 ---------
 
@@ -905,3 +1011,88 @@ one entry, strides at +32767, -32768, +32768 and -32769, and Sv39
 addresses in the upper half. The checker ``sbt_data_sva`` is bound to the
 unit and checks push and take counts, queue fill, output credits, tokens
 against counted barriers, and quiet outputs after a fabric reset.
+
+Back-end data path
+------------------
+
+Data packet output queue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The data unit writes its data packets and tokens into an output queue that
+sits in the back-end unit. It holds 16 entries of 77 bits in flops (nine
+packet bytes, a length and a token bit) and takes up to four entries a
+cycle on ``dp_push``, lowest lane first. The data unit keeps a credit for
+every entry, so a push never finds the queue full. The former reads the
+three oldest entries and takes up to three a cycle. The number it took
+returns one cycle later on ``dp_take``. A fabric reset empties the queue
+in the cycle it arrives, like the main and barrier queues.
+
+Data packets in the former
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The former builds a data beat from the head of the output queue into a
+register of its own. A data beat holds up to three whole data packets and
+at most 16 bytes, so a data packet is never sliced. The former loads it
+whenever the register is empty or its beat leaves in the same cycle, with
+or without a pass in hand, so a stream of data packets alone drains at the
+packer's rate.
+
+When a pass beat and a data beat are both ready, they take turns, and a
+pass never gives up the output in the middle of a sliced packet. The
+choice depends on flops only, so ``former_ready`` stays off the queue
+head.
+
+While data trace is on, the former keeps the barriers and the data
+sub-stream in step with the tokens:
+
+* A token at the head is taken when no token is held. Taking it costs no
+  beat.
+* A pass that holds a barrier waits until a token is held and the data
+  beat register is empty. The data packets of the closing interval
+  therefore reach the packer ahead of the barrier, and ahead of the PAD
+  in front of an aligned SYNC.
+* While a token is held, no entry is taken. The token is released when
+  the pass that holds the barrier ends.
+
+The former keeps taking data packets while a pass waits for its token, and
+the data unit needs only output space from the former, so the two cannot
+deadlock. With data trace off, no entry is ever offered, no pass waits,
+and the former runs cycle for cycle as before.
+
+Data config byte
+~~~~~~~~~~~~~~~~
+
+The back end samples ``cfg_data`` when the hart is enabled, as it does the
+hart configuration. While the mode is not off, it sets bit 15 of the sync
+config, and the former places the data config byte (mode in bits 1:0,
+table code in bits 3:2) after the two config bytes of every SYNC and of
+the sync contents of every TRAP. With the mode off, the byte is left out
+and bit 15 is 0.
+
+=====================  ======================  =====================
+packet                 data trace off (bytes)  data trace on (bytes)
+=====================  ======================  =====================
+SYNC                   16 + A                  17 + A
+TRAP                   17 + A + L              18 + A + L
+largest (TRAP, VA 64)  33                      34
+=====================  ======================  =====================
+
+A is the full address length, ceil(VA/8), and L is the epc length, 1 to 8.
+A TRAP of 34 bytes leaves the former in three beats.
+
+Back-end idle
+~~~~~~~~~~~~~
+
+``back_idle`` is registered. It is high only while the main and barrier
+queues are empty, the back end and packer hold nothing, ``data_idle`` is
+high and the output queue is empty.
+
+We count from a data-queue write at the data unit's input (cycle 0). The
+data unit lowers ``data_idle`` in cycle 1, and ``back_idle`` falls in
+cycle 2, so the FIFO-side flop gates the store from cycle 3. On the back
+end's side, a data packet pushed on ``dp_push`` in cycle d is in the
+output queue in cycle d+1, in the former's data beat register in cycle
+d+2, at the packer in cycle d+3 and at ``fifo_wr_valid`` in cycle d+4 at
+the earliest. The data unit's first entry leaves on ``dp_push`` no earlier
+than cycle 10 (see Data unit), so the first data word comes no earlier
+than cycle 14, eleven cycles after the store is enabled.
