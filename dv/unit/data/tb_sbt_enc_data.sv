@@ -251,8 +251,7 @@ module tb_sbt_enc_data;
       end
       credits += int'(dq_take);
       if (reset_seen && (dp_push != 0 || dq_take != 0)) begin
-        $display("FAIL push %0d or take %0d in the cycle bar_after a fabric reset", dp_push,
-                 dq_take);
+        $display("FAIL push %0d or take %0d in the cycle after a fabric reset", dp_push, dq_take);
         errors++;
       end
       for (int k = 0; k < int'(dp_push); k++) begin
@@ -452,6 +451,27 @@ module tb_sbt_enc_data;
     end
   endtask
 
+  // The compressor must keep sending while four output credits are free, so
+  // with the back end taking nothing it stops only once more than twelve
+  // entries are out.
+  task automatic stalled_back_end();
+    entry_t group[$];
+    int saved;
+    saved = drain_percent;
+    drain_percent = 0;
+    for (int r = 0; r < 6; r++) begin
+      group = {};
+      for (int k = 0; k < 4; k++) group.push_back(item(wide_random(), 4'(k)));
+      push_group(group);
+    end
+    repeat (40) @(negedge clk_core);
+    if (queued <= DP_DEPTH - 4) begin
+      $display("FAIL compressor stalled with %0d output credits free", DP_DEPTH - queued);
+      errors++;
+    end
+    drain_percent = saved;
+  endtask
+
   initial begin
     int seed;
     static int va_list[4] = '{39, 48, 57, 64};
@@ -492,6 +512,11 @@ module tb_sbt_enc_data;
     sv39_upper();
     wait_idle();
 
+    // Output queue filled by a stalled back end
+    configure(64, 0);
+    stalled_back_end();
+    wait_idle();
+
     // Random traffic over VA, table size and back-pressure
     foreach (va_list[v]) begin
       foreach (size_list[s]) begin
@@ -502,7 +527,7 @@ module tb_sbt_enc_data;
       end
     end
 
-    // Fabric reset in mid-traffic, then traffic in the first cycle bar_after it
+    // Fabric reset in mid-traffic, then traffic in the first cycle after it
     for (int r = 0; r < 3; r++) begin
       configure(va_list[$urandom_range(3)], size_list[$urandom_range(3, 1)]);
       drain_percent = 40;
