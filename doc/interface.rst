@@ -542,8 +542,8 @@ while the trace is off. Any other group that is not admitted is dropped
 whole, and every later group with a demand is dropped too, until a cycle
 in which the main queue has at least 2 free credits, the barrier queue at
 least 6, the FIFO at least OVF_SPACE free words as ``fifo_free`` read two
-cycles earlier, and no group is admitted. With STALL_EN set, both queues
-must also be above their stall thresholds (below). In that cycle the
+cycles earlier, and no group is admitted. With STALL_EN set, every queue
+must also be above its stall threshold (below). In that cycle the
 encoder injects an overflow marker and drops the group decided in it.
 The encoder then sends its partial map, its jump count and an OVF, and
 the next traced record starts with a SYNC of reason overflow. Both
@@ -551,6 +551,15 @@ payloads are charged, the OVF to the marker and the SYNC to its group. A
 drop while the hart has no open trace sends no OVF, and the next traced
 record still starts with a SYNC of reason overflow. A disable or flush
 that arrives during a drop is taken after the overflow marker.
+
+While HART_DCFG.MODE of the hart is not off, admission also counts the
+data queue (64 entries). A group is charged one entry for each traced
+item, or one entry when it has barriers and no item, and one credit is
+held back for the periodic SYNC, which needs an entry of its own in a
+group with neither an item nor a barrier. A group refused by the data
+queue is dropped whole like any other. The overflow marker then also waits
+for at least 6 free data entries, and a stop marker that closes an open
+trace for 2. With the mode off the data queue is never charged or checked.
 
 OVF_COUNT[h] counts the OVF packets of hart h, so a drop that sends no
 OVF is not counted. A reset of either domain clears it (see Resets).
@@ -566,11 +575,13 @@ queue          threshold in free entries
 =============  ==================================================
 main           4, plus 1 for each group in stages 1 to 3
 barrier        18, plus 1 for each record in stages 1 to 3
+data           18, plus 4 for each group in stages 1 to 3, only
+               while HART_DCFG.MODE is not off
 =============  ==================================================
 
-It falls when both queues are at or above their thresholds, or after
+It falls when every queue is at or above its threshold, or after
 STALL_LIMIT consecutive cycles high, and after a fall at the limit it
-stays low until both are at or above them. ``stall`` is low during a
+stays low until every queue is at or above it. ``stall`` is low during a
 drop, and from a fabric-domain reset until the hart's crossing has come
 up again (see Resets). As long as the core honours ``stall``, no group is
 dropped in stall mode before STALL_LIMIT expires, even with the FIFO held
@@ -598,7 +609,11 @@ The FIFO registers ``back_idle`` and stores into its macro only while that
 copy is low, so ``fifo_wr_valid`` must be low in every cycle that follows a
 cycle with ``back_idle`` high. The encoder keeps a margin on both sides.
 ``back_idle`` falls at least 8 cycles before the first word of an admitted
-group and rises 2 cycles after the last word, pad words included. A hart
+group and rises 2 cycles after the last word, pad words included. While
+data trace is on, it also falls 2 cycles after a data-queue write, and the
+first word that holds a data packet of that write follows at least 14
+cycles after the write, so the margin to that word is at least 11 cycles
+after the FIFO's copy has fallen. A hart
 that is disabled, filtered or waiting for its start comparator therefore
 leaves the macro unwritten.
 
