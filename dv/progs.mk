@@ -1,5 +1,5 @@
 PROG_SRC_DIR := dv/tests/cases/prog
-PROG_BUILD_DIR := build/prog
+PROG_BUILD_DIR ?= build/prog
 
 RISCV_PREFIX ?= riscv64-unknown-elf-
 SPIKE_DIR ?= build/tools/spike
@@ -7,7 +7,7 @@ SPIKE ?= $(SPIKE_DIR)/riscv/data/bin/spike
 PYTHON ?= python3
 
 MEASURED_PROGS := interp_switch interp_table sort_quick sort_merge recur_fib recur_tree sys_write sys_counter
-ALL_PROGS := $(MEASURED_PROGS) sv39_upper recur_deep branch_dense
+ALL_PROGS := $(MEASURED_PROGS) sv39_upper recur_deep branch_dense data_walk
 
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -Wall -Wextra \
   -ffreestanding -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles -static

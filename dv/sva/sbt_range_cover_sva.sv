@@ -7,7 +7,8 @@ module sbt_range_cover_sva (
     input logic        rst_core_n,
     input logic        hart_enable,
     input logic [28:0] cfg_hart,
-    input logic [16:0] cfg_sync_per
+    input logic [16:0] cfg_sync_per,
+    input logic [ 6:0] cfg_data
 );
 
   `include "sbt_regs.vh"
@@ -19,6 +20,8 @@ module sbt_range_cover_sva (
   logic [    SBT_HART_CFG_JTC_WIDTH-1:0] jtc;
   logic [    SBT_HART_CFG_RAS_WIDTH-1:0] ras;
   logic [SBT_SYNC_PER_PACKETS_WIDTH-1:0] sync_per;
+  logic [  SBT_HART_DCFG_MODE_WIDTH-1:0] data_mode;
+  logic [ SBT_HART_DCFG_TABLE_WIDTH-1:0] data_table;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) enable_q <= 1'b0;
@@ -33,6 +36,8 @@ module sbt_range_cover_sva (
   assign jtc = cfg_hart[SBT_HART_CFG_JTC_LSB+:SBT_HART_CFG_JTC_WIDTH];
   assign ras = cfg_hart[SBT_HART_CFG_RAS_LSB+:SBT_HART_CFG_RAS_WIDTH];
   assign sync_per = cfg_sync_per;
+  assign data_mode = cfg_data[SBT_HART_DCFG_MODE_LSB+:SBT_HART_DCFG_MODE_WIDTH];
+  assign data_table = cfg_data[SBT_HART_DCFG_TABLE_LSB+:SBT_HART_DCFG_TABLE_WIDTH];
 
   default clocking cb @(posedge clk_core);
   endclocking
@@ -76,6 +81,26 @@ module sbt_range_cover_sva (
   c_ras_32 :
   cover property (enable_rise && ras == 6'd32);
 
+  // DATA MODE
+  c_data_mode_off :
+  cover property (enable_rise && data_mode == 2'd0);
+  c_data_mode_loads :
+  cover property (enable_rise && data_mode == 2'd1);
+  c_data_mode_stores :
+  cover property (enable_rise && data_mode == 2'd2);
+  c_data_mode_both :
+  cover property (enable_rise && data_mode == 2'd3);
+
+  // DATA TABLE
+  c_data_table_0 :
+  cover property (enable_rise && data_mode != 2'd0 && data_table == 5'd0);
+  c_data_table_4 :
+  cover property (enable_rise && data_mode != 2'd0 && data_table == 5'd4);
+  c_data_table_8 :
+  cover property (enable_rise && data_mode != 2'd0 && data_table == 5'd8);
+  c_data_table_16 :
+  cover property (enable_rise && data_mode != 2'd0 && data_table == 5'd16);
+
 endmodule
 
 bind sbt_encoder sbt_range_cover_sva u_range_cover_sva (
@@ -83,5 +108,6 @@ bind sbt_encoder sbt_range_cover_sva u_range_cover_sva (
     .rst_core_n  (rst_core_n),
     .hart_enable (hart_enable),
     .cfg_hart    (cfg_hart),
-    .cfg_sync_per(cfg_sync_per)
+    .cfg_sync_per(cfg_sync_per),
+    .cfg_data    (cfg_data)
 );

@@ -169,6 +169,50 @@ cmp_random_SET := cmp_random=1 context_phase=250 max_records=4000
 cfg_random_PROGS := $(MEASURED) sv39_upper recur_deep
 cfg_random_SET := cfg_random=1 max_records=3000
 
+# Data trace. Each test gives every hart a data mode and table size, mixed
+# across harts, and dt_all_programs holds both ends of each range.
+DATA_MIX := 0.data_mode=3 0.data_table=0 1.data_mode=3 1.data_table=16 2.data_mode=1 \
+  2.data_table=4 3.data_mode=2 3.data_table=8 4.data_mode=3 4.data_table=8 5.data_mode=1 \
+  5.data_table=16 6.data_mode=2 6.data_table=0 7.data_mode=0 7.data_table=4
+dt_all_programs_PROGS := $(MEASURED)
+dt_all_programs_SET := $(all_programs_SET) $(DATA_MIX)
+dt_loads_only_PROGS := $(MEASURED)
+dt_loads_only_SET := data_mode=1 data_table=8 0.data_table=0 7.data_table=16
+dt_stores_only_PROGS := $(MEASURED)
+dt_stores_only_SET := data_mode=2 data_table=4 0.data_table=0 7.data_table=16
+dt_sv39_upper_PROGS := sv39_upper
+dt_sv39_upper_SET := $(sv39_upper_SET) data_mode=3 data_table=16 1.data_table=0 2.data_mode=1 \
+  3.data_table=4
+# Four iterations of a two-instruction pointer chase fill one group.
+dt_four_per_group_PROGS := data_walk
+dt_four_per_group_SET := group_instructions=8 $(DATA_MIX) 7.data_mode=1 max_records=13000
+dt_trap_sides_PROGS := sys_write
+dt_trap_sides_SET := bmap=8 jtc=4 ras=8 data_mode=3 $(filter %.data_table=%,$(DATA_MIX))
+dt_stride_sync_PROGS := data_walk
+dt_stride_sync_SET := sync_per=16 bmap=16 jtc=8 ras=8 data_mode=3 data_table=16 2.data_table=4 \
+  4.data_table=0 6.data_table=8 max_records=13000
+dt_overflow_PROGS := $(MEASURED)
+dt_overflow_SET := bmap=32 jtc=4 $(DATA_MIX) 7.data_mode=1 max_records=30000
+dt_stall_trap_SET := stall_en=1 stall_limit=200 bmap=8 $(DATA_MIX) 7.data_mode=1
+# An include range around a function called twice, table 0 on even harts and
+# 16 on odd ones
+dt_cmp_range_PROGS := data_walk
+dt_cmp_range_CFG := data_range
+dt_cmp_range_SET := cmp_addr:0=&walk_sum cmp_addr:1=&walk_sum/end data_table=0 1.data_table=16 \
+  3.data_table=16 5.data_table=16 7.data_table=16 max_records=12000
+dt_flush_loop_PROGS := data_walk
+dt_flush_loop_SET := bmap=32 data_mode=1 data_table=0 1.data_table=16 2.data_mode=3 3.data_table=4
+# BMAP 32 and SYNC_PER 4096, so the pointer chase sends mostly data packets
+dt_wrap_chase_PROGS := data_walk
+dt_wrap_chase_SET := va=48 bmap=32 jtc=16 ras=32 sync_per=4096 data_mode=1 data_table=0 \
+  7.data_table=16
+dt_reset_core_PROGS := $(MEASURED)
+dt_reset_core_SET := max_records=6000 $(DATA_MIX) 7.data_mode=3
+dt_reset_fabric_PROGS := $(MEASURED)
+dt_reset_fabric_SET := $(DATA_MIX) 7.data_mode=2
+dt_cfg_random_PROGS := $(cfg_random_PROGS) data_walk
+dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3000
+
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
 TB_CFG = $(or $($(TEST)_CFG),sv48)
@@ -261,7 +305,7 @@ tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 	  --set $(TB_SET) --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
 	  --out-dir $(TB_RUN) --seed $(SEED) --max-records $(TB_MAX_RECORDS) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
 	@start=$$(date +%s); \
-	./$(TB_SIM) +test=$(TEST) +seed=$(SEED) +out_dir=$(TB_RUN)/ +max_records=$(TB_MAX_RECORDS) \
+	$(abspath $(TB_SIM)) +test=$(TEST) +seed=$(SEED) +out_dir=$(TB_RUN)/ +max_records=$(TB_MAX_RECORDS) \
 	  $$(cat $(TB_RUN)/plusargs) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(TB_COVERAGE_ARG) \
 	  > $(TB_RUN)/sim.log 2>&1; \
 	status=$$?; \

@@ -16,6 +16,8 @@ package sbt_tb_pkg;
   localparam int MAX_HARTS = 8;
   localparam int GROUP_INSTRUCTIONS = 8;
   localparam int GROUP_UNINFERABLE = 2;
+  localparam int MEMORY_LANES = 4;
+  localparam int BLOCK_MEMORY = 8;  // one per instruction at most
 
   typedef struct {
     logic [63:0] start;
@@ -27,6 +29,10 @@ package sbt_tb_pkg;
     int          priv;
     logic [31:0] context_id;
     int          cause;
+    int          mem_count;
+    int          mem_offset[BLOCK_MEMORY];
+    bit          mem_store [BLOCK_MEMORY];
+    logic [63:0] mem_addr  [BLOCK_MEMORY];
   } record_t;
 
   typedef record_t record_queue_t[$];
@@ -53,6 +59,12 @@ package sbt_tb_pkg;
   longint unsigned expect_admit_cycle[MAX_HARTS];  // group that must be admitted
   longint unsigned latency_low[MAX_HARTS] = '{default: '1};
   longint unsigned latency_high[MAX_HARTS];
+
+  // Memory record cases, counted by the core models as they drive
+  longint unsigned memory_driven[MAX_HARTS];
+  longint unsigned memory_four_one_pc[MAX_HARTS];  // four records of one instruction
+  longint unsigned memory_around_trap[MAX_HARTS];  // records before and after a trap record
+  longint unsigned memory_split_blocks[MAX_HARTS];
 
   // Hart enables as the bench's own APB writes set them
   bit enable_known;  // set by a bench that tracks them
@@ -90,6 +102,69 @@ package sbt_tb_pkg;
     );
   endfunction
 
+  function automatic string format_memory(int block, record_t r, int index);
+    return $sformatf(
+        "M %0d %0d %0d %016h", block, r.mem_offset[index], r.mem_store[index], r.mem_addr[index]
+    );
+  endfunction
+
+  // Retire trace form, without the block: M <offset> <store> <addr>
+  function automatic bit parse_memory(string line, inout record_t r);
+    int fields;
+    int offset;
+    int store;
+    logic [63:0] addr;
+    fields = $sscanf(line, "M %d %d %h", offset, store, addr);
+    if (fields != 3 || r.mem_count >= BLOCK_MEMORY || offset < 0 || offset >= r.size) return 1'b0;
+    r.mem_offset[r.mem_count] = offset;
+    r.mem_store[r.mem_count] = store[0];
+    r.mem_addr[r.mem_count] = addr;
+    r.mem_count++;
+    return 1'b1;
+  endfunction
+
+  function automatic void add_memory(inout record_t r, input int offset, input bit store,
+                                      input logic [63:0] addr);
+    if (r.mem_count >= BLOCK_MEMORY) begin
+      fail("synthetic block with more than 8 memory records");
+      return;
+    end
+    r.mem_offset[r.mem_count] = offset;
+    r.mem_store[r.mem_count] = store;
+    r.mem_addr[r.mem_count] = addr;
+    r.mem_count++;
+  endfunction
+
+  // A block with more memory records than a group takes is cut before its
+  // fifth one. The instruction count of each part is only an estimate from
+  // the sizes, which is enough because no packet carries it.
+  function automatic void split_block(record_t r, output record_t head, output record_t tail);
+    int cut = r.mem_offset[MEMORY_LANES];
+    int tail_size = r.size - cut;
+    int head_count = (cut + 3) / 4;
+    if (r.count - head_count > tail_size / 2) head_count = r.count - tail_size / 2;
+    if (head_count > cut / 2) head_count = cut / 2;
+    if (head_count < 1) head_count = 1;
+    if (head_count > r.count - 1) head_count = r.count - 1;
+    head = r;
+    head.count = head_count;
+    head.size = cut;
+    head.kind = KIND_NONE;
+    head.taken = 1'b0;
+    head.target = '0;
+    head.mem_count = MEMORY_LANES;
+    tail = r;
+    tail.start = r.start + 64'(cut);
+    tail.count = r.count - head_count;
+    tail.size = tail_size;
+    tail.mem_count = r.mem_count - MEMORY_LANES;
+    for (int i = 0; i < tail.mem_count; i++) begin
+      tail.mem_offset[i] = r.mem_offset[MEMORY_LANES+i] - cut;
+      tail.mem_store[i] = r.mem_store[MEMORY_LANES+i];
+      tail.mem_addr[i] = r.mem_addr[MEMORY_LANES+i];
+    end
+  endfunction
+
   function automatic bit parse_record(string line, output record_t r);
     int fields;
     int taken;
@@ -109,6 +184,7 @@ package sbt_tb_pkg;
     );
     r.taken = taken[0];
     r.cause = cause;
+    r.mem_count = 0;
     return fields == 9;
   endfunction
 
@@ -125,6 +201,7 @@ package sbt_tb_pkg;
     r.priv = priv;
     r.context_id = context_id;
     r.cause = cause;
+    r.mem_count = 0;
     return r;
   endfunction
 
@@ -243,6 +320,7 @@ package sbt_tb_pkg;
     logic [63:0] call_stack[$];
     logic [63:0] trap_return;
     int trap_priv;
+    logic [63:0] data_address = 64'h0000_0000_9000_0000;
 
     function new(rand_source rng, logic [63:0] pc, int priv = 0, logic [31:0] context_id = 1);
       this.rng = rng;
@@ -304,6 +382,16 @@ package sbt_tb_pkg;
       priv = handler_priv;
       pc = handler;
       return r;
+    endfunction
+
+    // Loads then stores on the first instructions of the block, walking a
+    // buffer with a stride and an occasional jump.
+    function void accesses(inout record_t r, input int loads, input int stores = 0);
+      for (int i = 0; i < loads + stores && i < r.count; i++) begin
+        if (rng.chance(10)) data_address = far_target() + 64'h1000_0000;
+        add_memory(r, 4 * i, i >= loads, data_address);
+        data_address += 64'(8 * rng.between(1, 2));
+      end
     endfunction
 
     function void switch_context(logic [31:0] context_id);
@@ -554,23 +642,53 @@ package sbt_tb_pkg;
       while ($fgets(
           line, fd
       ) > 0) begin
+        if (line.len() >= 2 && line[0] == "M" && loaded > 0) begin
+          r = records[$];
+          if (parse_memory(line, r)) begin
+            records[$] = r;
+          end else begin
+            fail($sformatf("hart %0d: bad memory line in %s: %s", hart, path, line));
+            break;
+          end
+          continue;
+        end
         if (line.len() < 2 || line[0] != "R") continue;
+        if (max_records > 0 && loaded >= max_records) break;
         if (!parse_record(line, r)) begin
           fail($sformatf("hart %0d: bad record line in %s: %s", hart, path, line));
           break;
         end
         records.push_back(r);
         loaded++;
-        if (max_records > 0 && loaded >= max_records) break;
       end
       $fclose(fd);
+      split_memory_blocks();
       if (loaded == 0) fail($sformatf("hart %0d: no records in %s", hart, path));
       return loaded;
     endfunction
 
+    function void split_memory_blocks();
+      record_t head;
+      record_t tail;
+      for (int i = 0; i < records.size(); i++) begin
+        if (records[i].mem_count <= MEMORY_LANES) continue;
+        split_block(records[i], head, tail);
+        records[i] = head;
+        records.insert(i + 1, tail);
+        memory_split_blocks[hart]++;
+      end
+    endfunction
+
     function void push_group(record_queue_t group);
-      if (group.size() > LANES)
-        fail($sformatf("hart %0d: synthetic group of %0d records", hart, group.size()));
+      int memory = 0;
+      foreach (group[i]) memory += group[i].mem_count;
+      if (group.size() > LANES || memory > MEMORY_LANES)
+        fail($sformatf(
+             "hart %0d: synthetic group of %0d records and %0d memory records",
+             hart,
+             group.size(),
+             memory
+             ));
       foreach (group[i]) records.push_back(group[i]);
       group_plan.push_back(group.size());
       planned = 1;
@@ -612,6 +730,7 @@ package sbt_tb_pkg;
       int target_instructions;
       int instructions;
       int uninferable;
+      int memory;
       group.delete();
 
       if (planned) begin
@@ -626,16 +745,19 @@ package sbt_tb_pkg;
       target_instructions = rng.between(min_instructions, GROUP_INSTRUCTIONS);
       instructions = 0;
       uninferable = 0;
+      memory = 0;
       while (records.size() > 0 && group.size() < LANES) begin
         record_t r = records[0];
         int extra = is_uninferable(r.kind) ? 1 : 0;
         if (group.size() > 0 && (instructions >= target_instructions ||
                                  instructions + r.count > GROUP_INSTRUCTIONS ||
-                                 uninferable + extra > GROUP_UNINFERABLE))
+                                 uninferable + extra > GROUP_UNINFERABLE ||
+                                 memory + r.mem_count > MEMORY_LANES))
           break;
         group.push_back(records.pop_front());
         instructions += r.count;
         uninferable += extra;
+        memory += r.mem_count;
       end
     endfunction
 
@@ -651,7 +773,38 @@ package sbt_tb_pkg;
         vif.priv[lane] = '0;
         vif.context_id[lane] = '0;
         vif.cause[lane] = '0;
+        vif.mr_block[lane] = 2'($urandom);
+        vif.mr_offset[lane] = 5'($urandom);
+        vif.mr_store[lane] = 1'($urandom);
+        vif.mr_addr[lane] = {$urandom, $urandom};
       end
+      vif.mr_valid = '0;
+    endfunction
+
+    function void drive_memory(record_t group[$]);
+      int lane = 0;
+      int trap_lane = -1;
+      bit before_trap = 1'b0;
+      bit after_trap = 1'b0;
+      logic [63:0] pc[MEMORY_LANES];
+      foreach (group[block]) begin
+        if (group[block].kind == KIND_TRAP && trap_lane < 0) trap_lane = block;
+        for (int i = 0; i < group[block].mem_count && lane < MEMORY_LANES; i++) begin
+          vif.mr_valid[lane] = 1'b1;
+          vif.mr_block[lane] = 2'(block);
+          vif.mr_offset[lane] = 5'(group[block].mem_offset[i]);
+          vif.mr_store[lane] = group[block].mem_store[i];
+          vif.mr_addr[lane] = group[block].mem_addr[i];
+          pc[lane] = group[block].start + 64'(group[block].mem_offset[i]);
+          if (trap_lane < 0) before_trap = 1'b1;
+          else after_trap = 1'b1;
+          lane++;
+        end
+      end
+      memory_driven[hart] += 64'(lane);
+      if (lane == MEMORY_LANES && pc[0] == pc[1] && pc[0] == pc[2] && pc[0] == pc[3])
+        memory_four_one_pc[hart]++;
+      if (before_trap && after_trap) memory_around_trap[hart]++;
     endfunction
 
     function void drive_group(record_t group[$]);
@@ -667,10 +820,14 @@ package sbt_tb_pkg;
         vif.context_id[lane] = group[lane].context_id;
         vif.cause[lane] = 7'(group[lane].cause);
       end
+      drive_memory(group);
       presented_cycles[hart].push_back(core_cycle + 1);
       if (logging && !log_closed) begin
         write_group_header();
         foreach (group[lane]) $fwrite(log_fd, "%s\n", format_record(group[lane]));
+        foreach (group[block])
+        for (int i = 0; i < group[block].mem_count; i++)
+        $fwrite(log_fd, "%s\n", format_memory(block, group[block], i));
       end
       groups_driven++;
       records_driven += 64'(group.size());

@@ -12,6 +12,14 @@ interface sbt_tb_retire_if (
   logic [3:0][ 1:0] priv;
   logic [3:0][31:0] context_id;
   logic [3:0][ 6:0] cause;
+
+  // MEMORY RECORDS
+  logic [3:0]       mr_valid;
+  logic [3:0][ 1:0] mr_block;
+  logic [3:0][ 4:0] mr_offset;
+  logic [3:0]       mr_store;
+  logic [3:0][63:0] mr_addr;
+
   logic             stall;
 
 endinterface

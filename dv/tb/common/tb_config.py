@@ -4,6 +4,7 @@ import json
 import os
 import random
 import re
+import struct
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..",
@@ -13,12 +14,15 @@ from sbt import encoder as model_encoder  # noqa: E402
 from sbt import records as model_records  # noqa: E402
 
 MODEL_FIELDS = ("va", "bmap", "jtc", "ras", "sync_per", "priv")
+DATA_FIELDS = ("data_mode", "data_table")
 BENCH_FIELDS = ("stall_en", "stall_limit", "ovf_space", "cmp_random", "cfg_random",
-                "context_phase", "core_half_ps", "fabric_half_ps", "max_cycles")
+                "context_phase", "core_half_ps", "fabric_half_ps", "max_cycles",
+                "group_instructions", "data_random")
 DEFAULTS = {"va": 64, "bmap": 32, "jtc": 0, "ras": 0, "sync_per": 4096, "priv": 0xF,
             "stall_en": 0, "stall_limit": 1024, "ovf_space": 32, "cmp_random": 0,
             "cfg_random": 0, "context_phase": 0, "core_half_ps": 833, "fabric_half_ps": 1250,
-            "max_cycles": 0}
+            "max_cycles": 0, "data_mode": 0, "data_table": 0, "group_instructions": 0,
+            "data_random": 0}
 RUN_FIELDS = ("sync_per", "stall_limit", "ovf_space", "context_phase", "core_half_ps",
               "fabric_half_ps")
 COMPARATOR_FIELDS = tuple(model_config.COMPARATOR_FIELDS)
@@ -33,6 +37,10 @@ CONTEXT_IDS = (0x00001000, 0x00002011, 0x00003022, 0x80004033)
 # signed byte offset follows.
 BLOCK_REFERENCE = re.compile(r"^@(\d+)(?:/(\d+))?(?:([+-])(0x[0-9a-fA-F]+|\d+))?$")
 BLOCK_BYTES = 8
+
+# &name is the address of a symbol of the hart's ELF file, &name/end the
+# address after it, and a signed byte offset follows.
+SYMBOL_REFERENCE = re.compile(r"^&([A-Za-z_][A-Za-z0-9_.]*)(/end)?(?:([+-])(0x[0-9a-fA-F]+|\d+))?$")
 MASK64 = (1 << 64) - 1
 RANDOM_DRAWS = 100
 
@@ -49,10 +57,20 @@ PRIV_DRAWS = 20
 COMPARATOR_SEEDS = 0.4
 COMPARATOR_HARTS = 0.5
 CONTEXT_PHASES = (0, 0, 150, 400, 900)
+DATA_MODES = (0, 1, 2, 3)
+DATA_TABLES = (0, 4, 8, 16)
 
 
 class SettingError(Exception):
     pass
+
+
+def data_cfg(fields):
+    if fields["data_mode"] not in DATA_MODES:
+        raise SettingError(f"data_mode {fields['data_mode']} is not 0 to 3")
+    if fields["data_table"] not in DATA_TABLES:
+        raise SettingError(f"data_table {fields['data_table']} is not 0, 4, 8 or 16")
+    return fields["data_mode"] | fields["data_table"] << 2
 
 
 def hart_cfg(fields):
@@ -85,8 +103,47 @@ def block_address(text, trace):
     return (trace[index].start + (-step if sign == "-" else step)) & MASK64
 
 
+def elf_symbols(path):
+    """Start and size of every sized symbol of a 64-bit little-endian ELF file."""
+    with open(path, "rb") as handle:
+        data = handle.read()
+    if data[:5] != b"\x7fELF\x02":
+        raise SettingError(f"{path} is not a 64-bit ELF file")
+    section_offset, = struct.unpack_from("<Q", data, 0x28)
+    entry_size, count = struct.unpack_from("<HH", data, 0x3A)
+    sections = [struct.unpack_from("<IIQQQQIIQQ", data, section_offset + entry_size * index)
+                for index in range(count)]
+    found = {}
+    for section in sections:
+        if section[1] != 2:
+            continue
+        names = sections[section[6]]
+        for offset in range(section[4], section[4] + section[5], 24):
+            name, _, _, _, value, size = struct.unpack_from("<IBBHQQ", data, offset)
+            start = names[4] + name
+            text = data[start:data.index(b"\0", start)].decode()
+            if text and size:
+                found[text] = (value, size)
+    return found
+
+
+def symbol_address(text, elf):
+    match = SYMBOL_REFERENCE.match(text)
+    if not match:
+        raise SettingError(f"{text} is not a symbol reference")
+    if elf is None:
+        raise SettingError(f"{text} needs a program")
+    name, end, sign, offset = match.groups()
+    symbols = elf_symbols(elf)
+    if name not in symbols:
+        raise SettingError(f"{text}: no sized symbol {name} in {elf}")
+    value, size = symbols[name]
+    step = int(offset, 0) if offset else 0
+    return (value + (size if end else 0) + (-step if sign == "-" else step)) & MASK64
+
+
 # SETTINGS
-def value_of(name, text, trace):
+def value_of(name, text, trace, elf=None):
     if isinstance(text, int) and not isinstance(text, bool):
         return text
     if not isinstance(text, str):
@@ -97,13 +154,15 @@ def value_of(name, text, trace):
         if trace is None:
             raise SettingError(f"{name} value {text} needs a program")
         return block_address(text, trace)
+    if name == "cmp_addr" and text.startswith("&"):
+        return symbol_address(text, elf)
     try:
         return int(text, 0)
     except ValueError:
         raise SettingError(f"{name} value {text!r} is not known") from None
 
 
-def apply_setting(fields, setting, hart, trace):
+def apply_setting(fields, setting, hart, trace, elf=None):
     key, _, text = setting.partition("=")
     target, _, key = key.rpartition(".")
     if target and int(target) != hart:
@@ -113,7 +172,7 @@ def apply_setting(fields, setting, hart, trace):
         count = model_config.COMPARATOR_FIELDS[key][0]
         if not index.isdigit() or int(index) >= count:
             raise SettingError(f"{setting}: give {key}:<0 to {count - 1}>")
-        fields[key][int(index)] = value_of(key, text, trace)
+        fields[key][int(index)] = value_of(key, text, trace, elf)
     elif key in DEFAULTS and not index:
         fields[key] = int(text, 0)
     else:
@@ -216,9 +275,18 @@ def sweep_hart(fields, block, seed, hart, trace):
     return False
 
 
+def sweep_data(fields, seed, hart):
+    """Data mode and table size, from a draw of their own so that the other
+    draws of a seed stay as they were."""
+    generator = random.Random(f"cfg_random.{seed}.{hart}.data")
+    fields["data_mode"] = generator.choice(DATA_MODES)
+    fields["data_table"] = generator.choice(DATA_TABLES)
+
+
 def sweep_line(hart, prog, fields, comparators):
     return (f"cfg_random hart {hart}: {prog}, VA {fields['va']}, BMAP {fields['bmap']}, "
             f"JTC {fields['jtc']}, RAS {fields['ras']}, PRIV 0x{fields['priv']:x}, "
+            f"data mode {fields['data_mode']}, data table {fields['data_table']}, "
             f"comparators {'on' if comparators else 'off'}")
 
 
@@ -231,6 +299,8 @@ def contexts_of(trace, phase):
 
 def model_config_of(fields):
     settings = {key: fields[key] for key in MODEL_FIELDS}
+    settings.update({key: fields[key] for key in DATA_FIELDS
+                     if key in model_config.Config._fields})
     settings.update({key: tuple(fields[key]) for key in COMPARATOR_FIELDS})
     try:
         return model_config.check(model_config.Config(**settings))
@@ -245,6 +315,8 @@ def traces_anything(settings, trace):
 def model_json(fields):
     """The hart's configuration for the model, with comparators only where they are set."""
     result = {key: fields[key] for key in MODEL_FIELDS}
+    if fields["data_mode"] or fields["data_table"]:
+        result.update({key: fields[key] for key in DATA_FIELDS})
     default = model_config.Config()
     for key in COMPARATOR_FIELDS:
         if tuple(fields[key]) == getattr(default, key):
@@ -329,13 +401,15 @@ def main():
                 loaded = json.load(handle)
             for key, value in loaded.items():
                 if key in COMPARATOR_FIELDS:
-                    fields[key] = [value_of(key, item, trace) for item in value]
+                    fields[key] = [value_of(key, item, trace, files.get("elf")) for item in value]
                 else:
                     fields[key] = value
             for setting in args.set:
-                apply_setting(fields, setting, hart, trace)
+                apply_setting(fields, setting, hart, trace, files.get("elf"))
             if block:
                 drawn = sweep_hart(fields, block, args.seed, hart, trace)
+                if fields["data_random"]:
+                    sweep_data(fields, args.seed, hart)
                 print(sweep_line(hart, prog, fields, drawn), file=sys.stderr)
             if fields["cmp_random"]:
                 if not trace:
@@ -350,6 +424,7 @@ def main():
                 else:
                     raise SettingError(f"no random draw in {RANDOM_DRAWS} traces a block")
             settings = model_config_of(fields)
+            data_cfg(fields)
         except (OSError, ValueError, SettingError) as error:
             problems.append(f"hart {hart}, configuration {path}: {error}")
             continue
@@ -359,6 +434,10 @@ def main():
             json.dump(model_json(fields), handle)
             handle.write("\n")
         plusargs.append(f"+cfg_hart{hart}={hart_cfg(fields):08x}")
+        if data_cfg(fields):
+            plusargs.append(f"+cfg_data{hart}={data_cfg(fields):02x}")
+        if fields["group_instructions"]:
+            plusargs.append(f"+group_instructions{hart}={fields['group_instructions']}")
         plusargs.append(f"+cfg_json{hart}={model_path}")
         comparators += comparator_plusargs(hart, fields, settings)
         programmed |= any(tuple(fields[key]) != getattr(model_config.Config(), key)

@@ -28,6 +28,7 @@ module tb_top;
   localparam logic [16:0] REG_ERR_ADDR_HI = 17'h044;
   localparam logic [16:0] REG_HART_CFG = 17'h100;
   localparam logic [16:0] REG_OVF_COUNT = 17'h140;
+  localparam logic [16:0] REG_HART_DCFG = 17'h120;
   localparam logic [16:0] REG_TRIG_STATUS = 17'h048;
   localparam logic [16:0] BUFFER_WINDOW = 17'h10000;
 
@@ -95,6 +96,11 @@ module tb_top;
   logic      [ 2*4*HARTS-1:0] rt_priv;
   logic      [32*4*HARTS-1:0] rt_context;
   logic      [ 7*4*HARTS-1:0] rt_cause;
+  logic      [   4*HARTS-1:0] mr_valid;
+  logic      [ 2*4*HARTS-1:0] mr_block;
+  logic      [ 5*4*HARTS-1:0] mr_offset;
+  logic      [   4*HARTS-1:0] mr_store;
+  logic      [64*4*HARTS-1:0] mr_addr;
   logic      [     HARTS-1:0] stall;
   logic      [     HARTS-1:0] trigger;
   logic      [          63:0] time_gray;
@@ -116,6 +122,11 @@ module tb_top;
     assign rt_priv[8*h+:8] = rif.priv;
     assign rt_context[128*h+:128] = rif.context_id;
     assign rt_cause[28*h+:28] = rif.cause;
+    assign mr_valid[4*h+:4] = rif.mr_valid;
+    assign mr_block[8*h+:8] = rif.mr_block;
+    assign mr_offset[20*h+:20] = rif.mr_offset;
+    assign mr_store[4*h+:4] = rif.mr_store;
+    assign mr_addr[256*h+:256] = rif.mr_addr;
     assign rif.stall = stall[h];
 
     initial begin
@@ -204,6 +215,9 @@ module tb_top;
   int seed = 1;
   string test = "all_programs";
   logic [31:0] hart_cfg[HARTS];
+  logic [6:0] data_cfg[HARTS];  // HART_DCFG, MODE and TABLE
+  int group_instructions[HARTS];  // fixed group target, 0 for random
+  bit data_trace;  // some hart has a data mode
   int sync_per = 4096;
   int stall_limit = 1024;
   int ovf_space = 32;
@@ -811,6 +825,7 @@ module tb_top;
     apb.write(REG_SINK_SIZE_LO, sink_size);
     apb.write(REG_SINK_SIZE_HI, 32'h0000_0000);
     for (int h = 0; h < HARTS; h++) apb.write(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
+    configure_data();
     apb.write(REG_SYNC_PER, 32'(sync_per));
     apb.write(REG_STALL_LIMIT, 32'(stall_limit));
     apb.write(REG_OVF_SPACE, 32'(ovf_space));
@@ -818,6 +833,14 @@ module tb_top;
     apb.write(REG_FUNNEL_WEIGHT, weights);
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
     apb.check(REG_FUNNEL_WEIGHT, weights);
+  endtask
+
+  // HART_DCFG is written only in data trace tests, so the other tests make
+  // exactly the transfers they made before the register existed.
+  task automatic configure_data();
+    if (!data_trace) return;
+    for (int h = 0; h < HARTS; h++) apb.write(REG_HART_DCFG + 17'(4 * h), {25'h0, data_cfg[h]});
+    for (int h = 0; h < HARTS; h++) apb.check(REG_HART_DCFG + 17'(4 * h), {25'h0, data_cfg[h]});
   endtask
 
   task automatic start_session(bit wrap, logic [7:0] harts, bit system_memory = 1'b0);
@@ -1186,9 +1209,13 @@ module tb_top;
     finish_programs();
   endtask
 
+  // dt_flush_loop stops inside the loop closed by a direct jump, which
+  // data_walk reaches after its list setup.
   task automatic test_flush_open_map();
+    int low = (test == "dt_flush_loop") ? 8200 : 300;
+    int high = (test == "dt_flush_loop") ? 9800 : 2500;
     for (int h = 0; h < HARTS; h++)
-      void'(cores[h].load_retire(retire_path[h], rng.between(300, 2500)));
+      void'(cores[h].load_retire(retire_path[h], rng.between(low, high)));
     hold_cores(1'b1);
     configure();
     start_session(1'b1, 8'hff);
@@ -1341,6 +1368,8 @@ module tb_top;
            idle_limit
            ));
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), HART_CFG_RESET);
+    if (data_trace)
+      for (int h = 0; h < HARTS; h++) apb.check(REG_HART_DCFG + 17'(4 * h), 32'h0);
     apb.check(REG_SYNC_PER, 32'd4096);
     fabric_in_reset = 1'b0;
 
@@ -2678,6 +2707,94 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  // DATA TRACE
+  function automatic void note_memory_cases();
+    for (int h = 0; h < hart_count; h++)
+      note($sformatf(
+           "hart %0d: HART_DCFG 0x%02h, %0d memory records driven, %0d groups with four of one instruction, %0d with records around a trap, %0d blocks split",
+           h,
+           data_cfg[h],
+           memory_driven[h],
+           memory_four_one_pc[h],
+           memory_around_trap[h],
+           memory_split_blocks[h]
+           ));
+  endfunction
+
+  function automatic void require_memory_records();
+    for (int h = 0; h < hart_count; h++)
+      if (data_cfg[h] != 0 && memory_driven[h] == 0)
+        fail($sformatf("hart %0d: data trace on and no memory record driven", h));
+  endfunction
+
+  function automatic void require_four_one_pc();
+    for (int h = 0; h < hart_count; h++)
+      if (memory_four_one_pc[h] == 0)
+        fail($sformatf("hart %0d: no group with four records of one instruction", h));
+  endfunction
+
+  function automatic void require_around_trap();
+    for (int h = 0; h < hart_count; h++)
+      if (memory_around_trap[h] == 0)
+        fail($sformatf("hart %0d: no group with memory records around a trap record", h));
+  endfunction
+
+  // Every group holds a trap record with loads ahead of it and memory
+  // records in the handler block, and every later group first returns.
+  function automatic void plan_trap_loads(core_model core, synth_stream stream, int groups);
+    record_queue_t group;
+    record_t r;
+    for (int g = 0; g < groups; g++) begin
+      group.delete();
+      if (g > 0) begin
+        r = stream.block(KIND_XRET, 2);
+        stream.accesses(r, 1);
+        group.push_back(r);
+      end
+      r = stream.block(KIND_NONE, 3);
+      stream.accesses(r, g > 0 ? 2 : 3);
+      group.push_back(r);
+      group.push_back(stream.trap(8, 3));
+      r = stream.block(KIND_NONE, 2);
+      stream.accesses(r, 0, 1);
+      group.push_back(r);
+      core.push_group(group);
+    end
+  endfunction
+
+  task automatic test_data_stall();
+    longint unsigned stalled = 0;
+    stall_limit_check = 1'b1;
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(0, 10);
+    configure();
+    start_session(1'b1, 8'hff);
+    for (int h = 0; h < HARTS; h++) plan_trap_loads(cores[h], synth[h], 3000);
+    hold_cores(1'b0);
+    for (int phase = 0; phase < 6 && !cores_finished(); phase++) begin
+      fabric_speed(phase % 2 == 0 ? 100000 : fabric_run_half_ps);
+      core_cycles(rng.between(2000, 5000));
+    end
+    fabric_speed(fabric_run_half_ps);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_sink();
+    add_model_checks(1'b0);
+    for (int h = 0; h < HARTS; h++) begin
+      note($sformatf(
+           "hart %0d: stalled %0d cycles, stall reached its limit %0d times, %0d drops",
+           h,
+           cores[h].stalled_cycles,
+           stall_limit_hits[h],
+           drops[h]
+           ));
+      stalled += cores[h].stalled_cycles;
+    end
+    if (stalled == 0) fail("no hart was stalled, so the case was not reached");
+    require_around_trap();
+  endtask
+
   // TRACE AFTER A FABRIC RESET
   // Every hart of the session after the reset must reach the sink. The
   // model checks alone pass when no hart is ever enabled, because the
@@ -3050,6 +3167,9 @@ module tb_top;
     for (int h = 0; h < HARTS; h++) begin
       hart_cfg[h] = HART_CFG_RESET;
       void'($value$plusargs($sformatf("cfg_hart%0d=%%h", h), hart_cfg[h]));
+      data_cfg[h] = '0;
+      void'($value$plusargs($sformatf("cfg_data%0d=%%h", h), data_cfg[h]));
+      if (data_cfg[h] != 0) data_trace = 1'b1;
       void'($value$plusargs($sformatf("retire%0d=%%s", h), retire_path[h]));
       void'($value$plusargs($sformatf("elf%0d=%%s", h), elf_path[h]));
       void'($value$plusargs($sformatf("commits%0d=%%s", h), commits_path[h]));
@@ -3076,8 +3196,10 @@ module tb_top;
          real'(core_half_ps) / real'(fabric_half_ps)
          ));
     if (max_records == 0 && test != "wrap_decode" && test != "stop_on_full" &&
-        test != "trap_storm_entry")
+        test != "trap_storm_entry" && test != "dt_wrap_chase")
       max_records = 4000;
+    for (int h = 0; h < HARTS; h++)
+      void'($value$plusargs($sformatf("group_instructions%0d=%%d", h), group_instructions[h]));
 
     // Both resets fall at 1 ps, so that the asynchronous resets see an edge.
     rst_core_n   = 1'b1;
@@ -3088,6 +3210,7 @@ module tb_top;
     for (int h = 0; h < HARTS; h++) begin
       synth[h] = new(rng, 64'h0000_0000_8000_0000 + 64'(h) * 64'h0010_0000, 0, 32'(16 * h + 1));
       cores[h].bubble_percent = rng.between(5, 40);
+      if (group_instructions[h] > 0) cores[h].min_instructions = group_instructions[h];
       cores[h].hold = 1'b1;
       fork
         automatic int hart = h;
@@ -3139,12 +3262,37 @@ module tb_top;
       "axi_wrap_error": test_axi_wrap_error();
       "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
+      test_programs(max_records);
+      "dt_four_per_group": begin
+        test_programs(max_records);
+        require_four_one_pc();
+      end
+      "dt_trap_sides": begin
+        test_programs(max_records);
+        require_around_trap();
+      end
+      "dt_overflow": begin
+        test_backpressure(100000, 8, 8000);
+        require_drops(test);
+      end
+      "dt_stall_trap": test_data_stall();
+      "dt_cmp_range": test_comparators();
+      "dt_flush_loop": test_flush_open_map();
+      "dt_wrap_chase": test_wrap_decode();
+      "dt_reset_core": test_reset_core_first_access();
+      "dt_reset_fabric": test_reset_fabric();
+      "dt_cfg_random": test_cfg_random();
       "cmp_address_actions", "cmp_context_actions", "cmp_trigger_status", "cmp_ranges",
           "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
       test_comparators();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
+    if (data_trace) begin
+      note_memory_cases();
+      require_memory_records();
+    end
     timebase_check.report();
     close_checks();
     report_and_finish();

@@ -44,12 +44,16 @@ static void user_main(void)
 {
   uint64_t expected = 0;
   uint64_t result;
+  uint64_t code_word;
 
   for (uint64_t i = 0; i < SQUARE_COUNT; i++)
     expected += i * i;
 
   result = high_call(SQUARE_COUNT);
-  sys_exit(result != expected);
+
+  /* A load from the upper half, for data trace. The page holds code. */
+  code_word = *(const volatile uint64_t *)(uintptr_t)high_call;
+  sys_exit(result != expected || code_word == 0);
 }
 
 int main(void)
