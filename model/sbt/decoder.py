@@ -523,27 +523,24 @@ def check_segments(segments, log_pcs, allow_empty=False, addresses=None, log_add
     """Every segment must be a contiguous run of the log, in log order.
 
     With addresses (the decoder's, one list per segment) every decoded data
-    address must equal the log's address of that instruction, both taken as
-    low VA bits sign-extended.
+    address must also equal the log's address of that instruction, both taken
+    as low VA bits sign-extended. A loop repeats its PCs with new addresses, so
+    a segment that starts after a gap is placed at the first run of the log
+    where its PCs and its addresses both match.
     """
     position = 0
     checked = 0
     for number, segment in enumerate(segments):
         if not segment:
             continue
-        start = _find_run(log_pcs, segment, position)
+        items = addresses[number] if addresses is not None else ()
+        start = _find_run(log_pcs, segment, position, items, log_addresses)
         if start is None:
-            return False, checked, _mismatch(number, segment, log_pcs, position)
-        if addresses is not None:
-            for index, address, va in addresses[number]:
-                logged = log_addresses[start + index]
-                if logged is None or canonical(logged, va) != address:
-                    expected = "no address" if logged is None else \
-                        f"0x{canonical(logged, va):x}"
-                    return False, checked + index, (
-                        f"segment {number}: decoded data address 0x{address:x} for the "
-                        f"instruction at 0x{segment[index]:x} (log line {start + index + 1}), "
-                        f"where the log has {expected}")
+            if _find_run(log_pcs, segment, position) is None:
+                return False, checked, _mismatch(number, segment, log_pcs, position)
+            index, message = _address_mismatch(number, segment, items, log_addresses, log_pcs,
+                                               position)
+            return False, checked + index, message
         position = start + len(segment)
         checked += len(segment)
     if checked == 0 and not allow_empty:
@@ -551,7 +548,12 @@ def check_segments(segments, log_pcs, allow_empty=False, addresses=None, log_add
     return True, checked, ""
 
 
-def _find_run(log_pcs, segment, position):
+def _logged(log_addresses, line, va):
+    address = log_addresses[line] if log_addresses is not None else None
+    return None if address is None else canonical(address, va)
+
+
+def _find_run(log_pcs, segment, position, items=(), log_addresses=None):
     first = segment[0]
     length = len(segment)
     while True:
@@ -559,9 +561,31 @@ def _find_run(log_pcs, segment, position):
             start = log_pcs.index(first, position)
         except ValueError:
             return None
-        if log_pcs[start:start + length] == segment:
+        if log_pcs[start:start + length] == segment and all(
+                _logged(log_addresses, start + index, va) == address
+                for index, address, va in items):
             return start
         position = start + 1
+
+
+def _address_mismatch(number, segment, items, log_addresses, log_pcs, position):
+    """First differing address in the run of the segment's PCs that matches most items."""
+    best = None
+    start = _find_run(log_pcs, segment, position)
+    while start is not None:
+        same = 0
+        while _logged(log_addresses, start + items[same][0], items[same][2]) == items[same][1]:
+            same += 1
+        if best is None or same > best[1]:
+            best = start, same
+        start = _find_run(log_pcs, segment, start + 1)
+    start, same = best
+    index, address, va = items[same]
+    logged = _logged(log_addresses, start + index, va)
+    expected = "no address" if logged is None else f"0x{logged:x}"
+    return index, (f"segment {number}: decoded data address 0x{address:x} for the instruction "
+                   f"at 0x{segment[index]:x} (log line {start + index + 1}), where the log has "
+                   f"{expected}, in the run of the same PCs that matches most addresses")
 
 
 def _mismatch(number, segment, log_pcs, position):

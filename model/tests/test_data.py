@@ -410,3 +410,49 @@ def test_decoder_reports_a_wrong_address(tmp_path):
     ok, _, message = decoder.check_segments(result.segments, program.pcs, False,
                                             result.addresses, changed)
     assert not ok and f"log line {index + 1}" in message
+
+
+# COMMIT LOG CHECK
+def _chase_image(tmp_path):
+    code = Assembler(LOW_BASE)
+    code.label("loop")
+    code.ld(A0, A0, 0)
+    code.bne(A0, ZERO, "loop")
+    body, _ = code.code()
+    write_elf(tmp_path / "chase.elf", [(LOW_BASE, body)], LOW_BASE)
+    return elf.Image(tmp_path / "chase.elf")
+
+
+@pytest.mark.parametrize("table", [0, 4])
+def test_check_places_a_segment_by_its_addresses_after_a_gap(tmp_path, table):
+    # Every pass of the loop has the same PCs, so only the addresses tell
+    # which pass the segment after the overflow begins with.
+    nodes = [0x1000 * (index + 1) for index in range(6)]
+    passes = [loads(LOW_BASE, node, count=2, kind=KIND_BRANCH, target=LOW_BASE, taken=1)
+              for node in nodes[:-1]]
+    passes.append(loads(LOW_BASE, nodes[-1], count=2, kind=KIND_BRANCH))
+    settings = NOMINAL._replace(data_mode=1, data_table=table)
+    groups, decisions = driven([[record] for record in passes],
+                               ["A", "A", "OD", "D", "A", "A", "S"])
+    model = encoder.encode_driven(groups, decisions, settings)
+    result = decoder.decode(_chase_image(tmp_path), model.output())
+    assert result.errors == [] and result.gaps[0] == "overflow"
+
+    log_pcs = [LOW_BASE, LOW_BASE + 4] * len(nodes)
+    log_addresses = [address for node in nodes for address in (node, None)]
+    segments = [segment for segment in result.segments if segment]
+    addresses = [items for segment, items in zip(result.segments, result.addresses) if segment]
+    assert [[item[1] for item in items] for items in addresses] == [nodes[:2], nodes[4:]]
+    ok, checked, message = decoder.check_segments(segments, log_pcs, False, addresses,
+                                                  log_addresses)
+    assert ok and checked == 8, message
+
+    # a wrapped image whose oldest entry point is the overflow SYNC
+    ok, _, message = decoder.check_segments(segments[1:], log_pcs, False, addresses[1:],
+                                            log_addresses)
+    assert ok, message
+
+    changed = list(log_addresses)
+    changed[10] += 8
+    ok, _, message = decoder.check_segments(segments, log_pcs, False, addresses, changed)
+    assert not ok and "decoded data address 0x6000" in message and "log line 11" in message
