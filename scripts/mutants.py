@@ -193,6 +193,19 @@ def write_mutant(source, target, row, line):
 
 
 # DRAW
+def changed_lines(revision, path):
+    """Line numbers of path that git diff shows added or changed since revision."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "--no-ext-diff", "-U0", revision, "--", path],
+                          capture_output=True, text=True)
+    if diff.returncode:
+        sys.exit("draw: git diff against %s failed: %s" % (revision, diff.stderr.strip()))
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        lines.update(range(start, start + int(match.group(2) or 1)))
+    return lines
+
+
 def command_draw(args):
     rows = read_table(args.table)
     files = sorted({os.path.relpath(path, ROOT) for pattern in args.files
@@ -202,7 +215,10 @@ def command_draw(args):
     taken = {(row["file"], row["old"]) for row in rows}
     candidates = {"control": {}, "data": {}}
     for path in files:
+        changed = changed_lines(args.changed_since, path) if args.changed_since else None
         for number, text, code, in_reset in candidate_lines(path):
+            if changed is not None and number not in changed:
+                continue
             body = code.strip()
             edits = {operator: sites for operator in OPERATORS
                      if (sites := operator_sites(operator, body, in_reset))}
@@ -511,6 +527,7 @@ def main():
     draw.add_argument("--files", nargs="+", required=True, help="RTL file globs of the unit")
     draw.add_argument("--test", required=True, help="make target and variables that catch the fault")
     draw.add_argument("--seed", default="1")
+    draw.add_argument("--changed-since", metavar="REV", help="only lines added or changed since git revision REV")
 
     run = commands.add_parser("run", parents=[common], help="apply each row to a copy and run its test")
     run.add_argument("--id", action="append", help="run only this row, repeatable")
