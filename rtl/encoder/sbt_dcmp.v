@@ -4,6 +4,7 @@ module sbt_dcmp (
     clk_core,
     rst_core_n,
     clear,
+    clear_port,
     cfg_va_code,
     cfg_table_code,
     head_count,
@@ -28,7 +29,8 @@ module sbt_dcmp (
 
   input wire clk_core;
   input wire rst_core_n;
-  input wire clear;
+  input wire clear;  // fabric reset, registered
+  input wire clear_port;  // fabric reset as it arrives
   input wire [1:0] cfg_va_code;
   input wire [1:0] cfg_table_code;
   input wire [SBT_DQ_PUSH_W-1:0] head_count;
@@ -40,6 +42,25 @@ module sbt_dcmp (
   output wire idle;
 
   `include "sbt_canonical.vh"
+
+  // One lane of four, as a 4:1 mux
+  function [SBT_ADDR_W-1:0] pick_lane;
+    input [LANES*SBT_ADDR_W-1:0] lanes;
+    input [1:0] which;
+    begin
+      pick_lane = which[1] ?
+          (which[0] ? lanes[3*SBT_ADDR_W+:SBT_ADDR_W] : lanes[2*SBT_ADDR_W+:SBT_ADDR_W]) :
+          (which[0] ? lanes[SBT_ADDR_W+:SBT_ADDR_W] : lanes[0+:SBT_ADDR_W]);
+    end
+  endfunction
+
+  // Read-set buffer slot after this one
+  function [SBT_DC_GROUP_PTR_W-1:0] next_slot;
+    input [SBT_DC_GROUP_PTR_W-1:0] slot;
+    begin
+      next_slot = slot == SBT_DC_GROUPS - 1'b1 ? {SBT_DC_GROUP_PTR_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
 
   integer k;
   integer j;
@@ -62,19 +83,27 @@ module sbt_dcmp (
   // A read set holds barriers only at its ends: an entry with barriers
   // before its item starts a set, and one with barriers behind it ends one.
   reg [SBT_DC_GROUP_CNT_W-1:0] sbt_dc_groups_q;  // read sets from s1 to the packet stage
-  reg sbt_dc_pop_q;
   reg sbt_dc_read_stop;
+  reg [LANES-1:0] sbt_dc_item_s0;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s0;
+  reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s0;
   wire sbt_dc_room = sbt_dc_groups_q < SBT_DC_GROUPS;
 
   always @(*) begin
     take = {SBT_DQ_PUSH_W{1'b0}};
+    sbt_dc_item_s0 = {LANES{1'b0}};
+    sbt_dc_after_s0 = {SBT_DE_BAR_W{1'b0}};
     sbt_dc_read_stop = !sbt_dc_room;
     for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_index_s0[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] =
+          head_data[k*SBT_DE_W+SBT_DE_INDEX+:SBT_DT_IDX_W] & sbt_dc_index_mask;
       if (!sbt_dc_read_stop && k < head_count) begin
         if (k > 0 && head_data[k*SBT_DE_W+SBT_DE_BEFORE+:SBT_DE_BAR_W] != 3'd0) begin
           sbt_dc_read_stop = 1'b1;
         end else begin
           take = take + 1'b1;
+          sbt_dc_item_s0[k] = head_data[k*SBT_DE_W+SBT_DE_ITEM];
+          sbt_dc_after_s0 = head_data[k*SBT_DE_W+SBT_DE_AFTER+:SBT_DE_BAR_W];
           sbt_dc_read_stop = head_data[k*SBT_DE_W+SBT_DE_AFTER+:SBT_DE_BAR_W] != 3'd0;
         end
       end
@@ -82,9 +111,9 @@ module sbt_dcmp (
   end
 
   // STAGE 1
+  // Addresses stay as presented up to the subtract. Every use is modulo
+  // 2^VA, so canonicalizing the delta alone is enough.
   reg sbt_dc_valid_s1;
-  reg [LANES-1:0] sbt_dc_taken_s1;
-  reg [HEAD_W-1:0] sbt_dc_entry_s1;
   reg [LANES-1:0] sbt_dc_item_s1;
   reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s1;
   reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s1;
@@ -97,20 +126,23 @@ module sbt_dcmp (
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_dc_valid_s1 <= 1'b0;
-      sbt_dc_taken_s1 <= {LANES{1'b0}};
+      sbt_dc_item_s1  <= {LANES{1'b0}};
     end else if (clear) begin
       sbt_dc_valid_s1 <= 1'b0;
-      sbt_dc_taken_s1 <= {LANES{1'b0}};
+      sbt_dc_item_s1  <= {LANES{1'b0}};
     end else begin
       sbt_dc_valid_s1 <= take != {SBT_DQ_PUSH_W{1'b0}};
-      for (k = 0; k < LANES; k = k + 1) begin
-        sbt_dc_taken_s1[k] <= k < take;
-      end
+      sbt_dc_item_s1  <= sbt_dc_item_s0;
     end
   end
 
   always @(posedge clk_core) begin
-    sbt_dc_entry_s1 <= head_data;
+    sbt_dc_before_s1 <= head_data[SBT_DE_BEFORE+:SBT_DE_BAR_W];
+    sbt_dc_after_s1  <= sbt_dc_after_s0;
+    sbt_dc_index_s1  <= sbt_dc_index_s0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W] <= head_data[k*SBT_DE_W+SBT_DE_ADDR+:SBT_ADDR_W];
+    end
   end
 
   // Table state and the previous item, in program order at s1
@@ -118,26 +150,12 @@ module sbt_dcmp (
   reg [SBT_ADDR_W-1:0] sbt_dc_last_q[0:SBT_DT_ENTRIES-1];
   reg [SBT_ADDR_W-1:0] sbt_dc_prev_q;
   reg [SBT_DT_ENTRIES-1:0] sbt_dc_live_next;
-  reg [SBT_ADDR_W-1:0] sbt_dc_last_next[0:SBT_DT_ENTRIES-1];
+  reg [SBT_DT_ENTRIES-1:0] sbt_dc_write;
+  reg [2*SBT_DT_ENTRIES-1:0] sbt_dc_write_lane;
   reg [SBT_ADDR_W-1:0] sbt_dc_prev_next;
   reg [SBT_ADDR_W-1:0] sbt_dc_prev_lane;
   reg sbt_dc_found;
   reg [SBT_DT_IDX_W-1:0] sbt_dc_slot;
-
-  always @(*) begin
-    sbt_dc_before_s1 = sbt_dc_entry_s1[SBT_DE_BEFORE+:SBT_DE_BAR_W];
-    sbt_dc_after_s1  = {SBT_DE_BAR_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      sbt_dc_item_s1[k] = sbt_dc_taken_s1[k] && sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_ITEM];
-      sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W] =
-          sbt_canonical(sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_ADDR+:SBT_ADDR_W], cfg_va_code);
-      sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] =
-          sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_INDEX+:SBT_DT_IDX_W] & sbt_dc_index_mask;
-      if (sbt_dc_taken_s1[k]) begin
-        sbt_dc_after_s1 = sbt_dc_after_s1 | sbt_dc_entry_s1[k*SBT_DE_W+SBT_DE_AFTER+:SBT_DE_BAR_W];
-      end
-    end
-  end
 
   // Reference of each item
   // An earlier item of the read with the same index wins over the table,
@@ -170,16 +188,22 @@ module sbt_dcmp (
   end
 
   // Table update
+  // Each entry takes the address of the last lane that names it, through
+  // one 4:1 select instead of a chain of four.
   always @(*) begin
     sbt_dc_live_next = sbt_dc_before_s1 != 3'd0 ? {SBT_DT_ENTRIES{1'b0}} : sbt_dc_live_q;
     for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
-      sbt_dc_last_next[i] = sbt_dc_last_q[i];
+      sbt_dc_write[i] = 1'b0;
+      sbt_dc_write_lane[2*i+:2] = 2'd0;
       for (k = 0; k < LANES; k = k + 1) begin
         if (sbt_dc_table_on && sbt_dc_item_s1[k] &&
             sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]) begin
-          sbt_dc_live_next[i] = 1'b1;
-          sbt_dc_last_next[i] = sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W];
+          sbt_dc_write[i] = 1'b1;
+          sbt_dc_write_lane[2*i+:2] = k[1:0];
         end
+      end
+      if (sbt_dc_write[i]) begin
+        sbt_dc_live_next[i] = 1'b1;
       end
     end
     if (sbt_dc_after_s1 != 3'd0) begin
@@ -202,9 +226,9 @@ module sbt_dcmp (
   end
 
   always @(posedge clk_core) begin
-    if (sbt_dc_valid_s1) begin
-      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
-        sbt_dc_last_q[i] <= sbt_dc_last_next[i];
+    for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+      if (sbt_dc_valid_s1 && sbt_dc_write[i]) begin
+        sbt_dc_last_q[i] <= pick_lane(sbt_dc_addr_s1, sbt_dc_write_lane[2*i+:2]);
       end
     end
   end
@@ -221,14 +245,15 @@ module sbt_dcmp (
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s2;
 
   // STAGE 3, HIGH HALF
+  // Both halves are summed at s2 without the low carry, which s3 adds as
+  // an increment, so s3 holds one high sum instead of both operands.
   reg sbt_dc_valid_s3;
   reg [LANES-1:0] sbt_dc_item_s3;
   reg [SBT_DE_BAR_W-1:0] sbt_dc_before_s3;
   reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s3;
   reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_low_s3;
   reg [LANES-1:0] sbt_dc_carry_s3;
-  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_addr_hi_s3;
-  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_ref_hi_s3;
+  reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_sum_s3;
   reg [LANES-1:0] sbt_dc_hold_s3;
   reg [LANES*SEL_W-1:0] sbt_dc_sel_s3;
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s3;
@@ -244,6 +269,7 @@ module sbt_dcmp (
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s4;
 
   wire [LANES*(SBT_DC_HALF_W+1)-1:0] sbt_dc_low_s2;
+  wire [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_sum_s2;
   wire [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_s3;
 
   genvar lane;
@@ -252,9 +278,11 @@ module sbt_dcmp (
       assign sbt_dc_low_s2[lane*(SBT_DC_HALF_W+1)+:SBT_DC_HALF_W+1] =
           {1'b0, sbt_dc_addr_s2[lane*SBT_ADDR_W+:SBT_DC_HALF_W]} +
           {1'b0, ~sbt_dc_ref_s2[lane*SBT_ADDR_W+:SBT_DC_HALF_W]} + {{SBT_DC_HALF_W{1'b0}}, 1'b1};
+      assign sbt_dc_high_sum_s2[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] =
+          sbt_dc_addr_s2[lane*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W] +
+          ~sbt_dc_ref_s2[lane*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W];
       assign sbt_dc_high_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] =
-          sbt_dc_addr_hi_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] +
-          ~sbt_dc_ref_hi_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] +
+          sbt_dc_high_sum_s3[lane*SBT_DC_HALF_W+:SBT_DC_HALF_W] +
           {{(SBT_DC_HALF_W - 1) {1'b0}}, sbt_dc_carry_s3[lane]};
     end
   endgenerate
@@ -291,14 +319,11 @@ module sbt_dcmp (
     sbt_dc_hold_s3 <= sbt_dc_hold_s2;
     sbt_dc_sel_s3 <= sbt_dc_sel_s2;
     sbt_dc_index_s3 <= sbt_dc_index_s2;
+    sbt_dc_high_sum_s3 <= sbt_dc_high_sum_s2;
     for (k = 0; k < LANES; k = k + 1) begin
       sbt_dc_low_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
           sbt_dc_low_s2[k*(SBT_DC_HALF_W+1)+:SBT_DC_HALF_W];
       sbt_dc_carry_s3[k] <= sbt_dc_low_s2[k*(SBT_DC_HALF_W+1)+SBT_DC_HALF_W];
-      sbt_dc_addr_hi_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
-          sbt_dc_addr_s2[k*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W];
-      sbt_dc_ref_hi_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W] <=
-          sbt_dc_ref_s2[k*SBT_ADDR_W+SBT_DC_HALF_W+:SBT_DC_HALF_W];
     end
 
     sbt_dc_item_s4 <= sbt_dc_item_s3;
@@ -328,6 +353,8 @@ module sbt_dcmp (
   reg [LANES-1:0] sbt_dc_hit_s4;
   reg [SBT_ADDR_W-SBT_DC_STRIDE_HIGH-1:0] sbt_dc_upper_s4;
   reg [SEL_W-1:0] sbt_dc_sel_lane;
+  reg [SBT_DT_ENTRIES-1:0] sbt_dc_stride_write;
+  reg [2*SBT_DT_ENTRIES-1:0] sbt_dc_stride_lane;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
@@ -347,16 +374,30 @@ module sbt_dcmp (
     end
   end
 
+  // Stride write, one lane per entry as at s1
+  always @(*) begin
+    for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+      sbt_dc_stride_write[i] = 1'b0;
+      sbt_dc_stride_lane[2*i+:2] = 2'd0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (sbt_dc_valid_s4 && sbt_dc_table_on && sbt_dc_item_s4[k] &&
+            sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]) begin
+          sbt_dc_stride_write[i] = 1'b1;
+          sbt_dc_stride_lane[2*i+:2] = k[1:0];
+        end
+      end
+    end
+  end
+
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
         sbt_dc_stride_q[i] <= {SBT_DT_STRIDE_W{1'b0}};
       end
-    end else if (sbt_dc_valid_s4 && sbt_dc_table_on) begin
-      for (k = 0; k < LANES; k = k + 1) begin
-        if (sbt_dc_item_s4[k]) begin
-          sbt_dc_stride_q[sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W]] <=
-              sbt_dc_new_stride_s4[k*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W];
+    end else begin
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        if (sbt_dc_stride_write[i]) begin
+          sbt_dc_stride_q[i] <= sbt_dc_new_stride_s4[sbt_dc_stride_lane[2*i+:2]*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W];
         end
       end
     end
@@ -364,6 +405,7 @@ module sbt_dcmp (
 
   // Trim to whole bytes
   wire [LANES*SBT_DC_LEN_W-1:0] sbt_dc_length_s4;
+  reg  [           LANES*3-1:0] sbt_dc_less_s4;  // length less one, as the header holds it
   reg  [  LANES*SBT_ADDR_W-1:0] sbt_dc_payload_s4;
 
   generate
@@ -377,6 +419,7 @@ module sbt_dcmp (
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_less_s4[k*3+:3] = sbt_dc_length_s4[k*SBT_DC_LEN_W+:3] - 1'b1;
       for (j = 0; j < SBT_ADDR_W / 8; j = j + 1) begin
         sbt_dc_payload_s4[k*SBT_ADDR_W+j*8+:8] =
             j < sbt_dc_length_s4[k*SBT_DC_LEN_W+:SBT_DC_LEN_W] ?
@@ -386,55 +429,64 @@ module sbt_dcmp (
   end
 
   // READ SET BUFFER
-  reg [SBT_DC_GROUP_PTR_W:0] sbt_dc_buf_wr_q;
-  reg [SBT_DC_GROUP_PTR_W:0] sbt_dc_buf_rd_q;
+  // Six sets cover the six cycles that a set holds its credit at one read
+  // a cycle, so the depth is not a power of two.
+  reg [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_buf_wr_q;
+  reg [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_buf_rd_q;
+  reg [SBT_DC_GROUP_CNT_W-1:0] sbt_dc_buf_fill_q;
   reg [LANES-1:0] sbt_dc_buf_item[0:SBT_DC_GROUPS-1];
   reg [LANES-1:0] sbt_dc_buf_hit[0:SBT_DC_GROUPS-1];
-  reg [LANES*SBT_DC_LEN_W-1:0] sbt_dc_buf_length[0:SBT_DC_GROUPS-1];
+  reg [LANES*3-1:0] sbt_dc_buf_less[0:SBT_DC_GROUPS-1];
   reg [LANES*SBT_ADDR_W-1:0] sbt_dc_buf_payload[0:SBT_DC_GROUPS-1];
   reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_before[0:SBT_DC_GROUPS-1];
   reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_after[0:SBT_DC_GROUPS-1];
-  wire [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_head_slot = sbt_dc_buf_rd_q[SBT_DC_GROUP_PTR_W-1:0];
-  wire sbt_dc_head_valid = sbt_dc_buf_wr_q != sbt_dc_buf_rd_q;
-  wire [LANES-1:0] sbt_dc_head_item = sbt_dc_buf_item[sbt_dc_head_slot];
-  wire [LANES-1:0] sbt_dc_head_hit = sbt_dc_buf_hit[sbt_dc_head_slot];
-  wire [LANES*SBT_DC_LEN_W-1:0] sbt_dc_head_length = sbt_dc_buf_length[sbt_dc_head_slot];
-  wire [LANES*SBT_ADDR_W-1:0] sbt_dc_head_payload = sbt_dc_buf_payload[sbt_dc_head_slot];
-  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_before = sbt_dc_buf_before[sbt_dc_head_slot];
-  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_after = sbt_dc_buf_after[sbt_dc_head_slot];
+  wire sbt_dc_head_valid = sbt_dc_buf_fill_q != {SBT_DC_GROUP_CNT_W{1'b0}};
+  wire [LANES-1:0] sbt_dc_head_item = sbt_dc_buf_item[sbt_dc_buf_rd_q];
+  wire [LANES-1:0] sbt_dc_head_hit = sbt_dc_buf_hit[sbt_dc_buf_rd_q];
+  wire [LANES*3-1:0] sbt_dc_head_less = sbt_dc_buf_less[sbt_dc_buf_rd_q];
+  wire [LANES*SBT_ADDR_W-1:0] sbt_dc_head_payload = sbt_dc_buf_payload[sbt_dc_buf_rd_q];
+  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_before = sbt_dc_buf_before[sbt_dc_buf_rd_q];
+  wire [SBT_DE_BAR_W-1:0] sbt_dc_head_after = sbt_dc_buf_after[sbt_dc_buf_rd_q];
   reg sbt_dc_pop;
 
   always @(posedge clk_core) begin
     if (sbt_dc_valid_s4) begin
-      sbt_dc_buf_item[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_item_s4;
-      sbt_dc_buf_hit[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_hit_s4;
-      sbt_dc_buf_length[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_length_s4;
-      sbt_dc_buf_payload[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_payload_s4;
-      sbt_dc_buf_before[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_before_s4;
-      sbt_dc_buf_after[sbt_dc_buf_wr_q[SBT_DC_GROUP_PTR_W-1:0]] <= sbt_dc_after_s4;
+      sbt_dc_buf_item[sbt_dc_buf_wr_q] <= sbt_dc_item_s4;
+      sbt_dc_buf_hit[sbt_dc_buf_wr_q] <= sbt_dc_hit_s4;
+      sbt_dc_buf_less[sbt_dc_buf_wr_q] <= sbt_dc_less_s4;
+      sbt_dc_buf_payload[sbt_dc_buf_wr_q] <= sbt_dc_payload_s4;
+      sbt_dc_buf_before[sbt_dc_buf_wr_q] <= sbt_dc_before_s4;
+      sbt_dc_buf_after[sbt_dc_buf_wr_q] <= sbt_dc_after_s4;
     end
   end
 
-  // The credit of a read set returns a cycle after its pop, which keeps the
-  // packet stage off the read decision.
+  // The credit of a read set returns with its pop. The pop reaches only
+  // the count flops, like the output credit, so the read decision still
+  // starts from flops.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      sbt_dc_buf_wr_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
-      sbt_dc_buf_rd_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
-      sbt_dc_groups_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
-      sbt_dc_pop_q <= 1'b0;
+      sbt_dc_buf_wr_q   <= {SBT_DC_GROUP_PTR_W{1'b0}};
+      sbt_dc_buf_rd_q   <= {SBT_DC_GROUP_PTR_W{1'b0}};
+      sbt_dc_buf_fill_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
+      sbt_dc_groups_q   <= {SBT_DC_GROUP_CNT_W{1'b0}};
     end else if (clear) begin
-      sbt_dc_buf_wr_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
-      sbt_dc_buf_rd_q <= {(SBT_DC_GROUP_PTR_W + 1) {1'b0}};
-      sbt_dc_groups_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
-      sbt_dc_pop_q <= 1'b0;
+      sbt_dc_buf_wr_q   <= {SBT_DC_GROUP_PTR_W{1'b0}};
+      sbt_dc_buf_rd_q   <= {SBT_DC_GROUP_PTR_W{1'b0}};
+      sbt_dc_buf_fill_q <= {SBT_DC_GROUP_CNT_W{1'b0}};
+      sbt_dc_groups_q   <= {SBT_DC_GROUP_CNT_W{1'b0}};
     end else begin
-      sbt_dc_buf_wr_q <= sbt_dc_buf_wr_q + {{SBT_DC_GROUP_PTR_W{1'b0}}, sbt_dc_valid_s4};
-      sbt_dc_buf_rd_q <= sbt_dc_buf_rd_q + {{SBT_DC_GROUP_PTR_W{1'b0}}, sbt_dc_pop};
-      sbt_dc_pop_q <= sbt_dc_pop;
+      if (sbt_dc_valid_s4) begin
+        sbt_dc_buf_wr_q <= next_slot(sbt_dc_buf_wr_q);
+      end
+      if (sbt_dc_pop) begin
+        sbt_dc_buf_rd_q <= next_slot(sbt_dc_buf_rd_q);
+      end
+      sbt_dc_buf_fill_q <= sbt_dc_buf_fill_q +
+          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_valid_s4} -
+          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_pop};
       sbt_dc_groups_q <= sbt_dc_groups_q +
           {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, take != {SBT_DQ_PUSH_W{1'b0}}} -
-          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_pop_q};
+          {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_pop};
     end
   end
 
@@ -454,10 +506,27 @@ module sbt_dcmp (
   reg [OUT_W-1:0] sbt_dc_out;
   reg [SBT_DP_PUSH_W-1:0] sbt_dc_out_count;
   reg [SBT_DE_BAR_W-1:0] sbt_dc_run;
-  reg sbt_dc_item_stop;
-  reg [1:0] sbt_dc_need;
-  reg sbt_dc_fill;
-  reg sbt_dc_bit;
+  reg [SBT_DE_BAR_W-1:0] sbt_dc_left;  // tokens of the run still owed
+  reg [3:0] sbt_dc_total;  // entries the run still needs
+  reg sbt_dc_partial;
+
+  // Item placement
+  reg [LANES-1:0] sbt_dc_active;
+  reg [LANES-1:0] sbt_dc_send;
+  reg [LANES-1:0] sbt_dc_miss;
+  reg [LANES-1:0] sbt_dc_fill;
+  reg [LANES*3-1:0] sbt_dc_ahead;  // output entries of the earlier items
+  reg [LANES*3-1:0] sbt_dc_upto;  // output entries up to and with the item
+  reg [2:0] sbt_dc_sum;
+  reg [2:0] sbt_dc_sent;
+  reg [SBT_DPMAP_CNT_W-1:0] sbt_dc_position;
+  reg [3:0] sbt_dc_new_bits;  // bits of the sent items, oldest first
+  reg [SBT_DMAP_BITS+3:0] sbt_dc_map_wide;
+  reg sbt_dc_map_full;
+  reg [SBT_DP_LANES-1:0] sbt_dc_lane_addr;
+  reg [SBT_DP_LANES-1:0] sbt_dc_lane_map;
+  reg [SBT_DP_LANES*2-1:0] sbt_dc_lane_item;
+  reg [1:0] sbt_dc_pick;
 
   // Entry builders
   function [SBT_DP_W-1:0] dmap_entry;
@@ -490,16 +559,53 @@ module sbt_dcmp (
   endfunction
 
   function [SBT_DP_W-1:0] daddr_entry;
-    input [SBT_DC_LEN_W-1:0] length;
+    input [2:0] less;
     input [SBT_ADDR_W-1:0] payload;
-    reg [2:0] less;
     begin
-      less = length[2:0] - 1'b1;
       daddr_entry = {SBT_DP_W{1'b0}};
       daddr_entry[SBT_DP_DATA+:72] = {payload, less, 1'b0, SBT_PKT_DADDR};
-      daddr_entry[SBT_DP_LEN+:4] = length + 1'b1;
+      daddr_entry[SBT_DP_LEN+:4] = {1'b0, less} + 4'd2;
     end
   endfunction
+
+  // Each item's output entries are counted ahead of it, and every output
+  // lane then picks the one item whose DADDR or DMAP lands there.
+  always @(*) begin
+    sbt_dc_sum = 3'd0;
+    sbt_dc_sent = 3'd0;
+    sbt_dc_new_bits = 4'd0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_active[k] = sbt_dc_head_item[k] && !sbt_dc_done_q[k];
+      sbt_dc_position = sbt_dc_map_count_q + {3'd0, sbt_dc_sent[1:0]};
+      sbt_dc_fill[k] = sbt_dc_table_on && sbt_dc_active[k] && sbt_dc_position == SBT_DC_MAP_FULL - 1'b1;
+      sbt_dc_miss[k] = sbt_dc_active[k] && !sbt_dc_head_hit[k];
+      sbt_dc_ahead[k*3+:3] = sbt_dc_sum;
+      sbt_dc_sum = sbt_dc_sum + {2'b00, sbt_dc_fill[k]} + {2'b00, sbt_dc_miss[k]};
+      sbt_dc_upto[k*3+:3] = sbt_dc_sum;
+      sbt_dc_send[k] = sbt_dc_active[k] && sbt_dc_sum <= SBT_DP_LANES;
+      if (sbt_dc_send[k]) begin
+        sbt_dc_new_bits[sbt_dc_sent[1:0]] = sbt_dc_head_hit[k];
+        sbt_dc_sent = sbt_dc_sent + 1'b1;
+      end
+    end
+    sbt_dc_map_full = |(sbt_dc_send & sbt_dc_fill);
+    sbt_dc_map_wide = {4'd0, sbt_dc_map_q} | ({28'd0, sbt_dc_new_bits} << sbt_dc_map_count_q);
+
+    for (j = 0; j < SBT_DP_LANES; j = j + 1) begin
+      sbt_dc_lane_addr[j] = 1'b0;
+      sbt_dc_lane_map[j] = 1'b0;
+      sbt_dc_lane_item[j*2+:2] = 2'd0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (sbt_dc_send[k] && sbt_dc_miss[k] && sbt_dc_upto[k*3+:3] == j[2:0] + 3'd1) begin
+          sbt_dc_lane_addr[j] = 1'b1;
+          sbt_dc_lane_item[j*2+:2] = k[1:0];
+        end
+        if (sbt_dc_send[k] && sbt_dc_fill[k] && sbt_dc_ahead[k*3+:3] == j[2:0]) begin
+          sbt_dc_lane_map[j] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(*) begin
     sbt_dc_phase_next = sbt_dc_phase_q;
@@ -511,30 +617,28 @@ module sbt_dcmp (
     sbt_dc_out_count = {SBT_DP_PUSH_W{1'b0}};
     sbt_dc_pop = 1'b0;
     sbt_dc_run = sbt_dc_phase_q == SBT_DC_PHASE_AFTER ? sbt_dc_head_after : sbt_dc_head_before;
-    sbt_dc_item_stop = 1'b0;
-    sbt_dc_need = 2'd0;
-    sbt_dc_fill = 1'b0;
-    sbt_dc_bit = 1'b0;
+    sbt_dc_partial = sbt_dc_map_count_q != 5'd0;
+    sbt_dc_left = sbt_dc_run - sbt_dc_tokens_q;
+    sbt_dc_total = {1'b0, sbt_dc_left} + {3'd0, sbt_dc_partial};
+    sbt_dc_pick = 2'd0;
 
     if (sbt_dc_head_valid && sbt_dc_credit_q >= SBT_DP_LANES) begin
       if (sbt_dc_phase_q != SBT_DC_PHASE_ITEMS && sbt_dc_run != 3'd0) begin
 
         // Barrier run, the partial map first
-        if (sbt_dc_map_count_next != 5'd0) begin
-          sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] =
-              dpmap_entry(sbt_dc_map_next[SBT_DMAP_BITS-2:0], sbt_dc_map_count_next);
-          sbt_dc_out_count = sbt_dc_out_count + 1'b1;
-          sbt_dc_map_next = {SBT_DMAP_BITS{1'b0}};
-          sbt_dc_map_count_next = 5'd0;
-        end
-        for (k = 0; k < SBT_DP_LANES; k = k + 1) begin
-          if (sbt_dc_out_count < SBT_DP_LANES && sbt_dc_tokens_next != sbt_dc_run) begin
-            sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = TOKEN_ENTRY;
-            sbt_dc_out_count = sbt_dc_out_count + 1'b1;
-            sbt_dc_tokens_next = sbt_dc_tokens_next + 1'b1;
+        for (j = 0; j < SBT_DP_LANES; j = j + 1) begin
+          if (j == 0 && sbt_dc_partial) begin
+            sbt_dc_out[0+:SBT_DP_W] =
+                dpmap_entry(sbt_dc_map_q[SBT_DMAP_BITS-2:0], sbt_dc_map_count_q);
+          end else if (j[3:0] < sbt_dc_total) begin
+            sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = TOKEN_ENTRY;
           end
         end
-        if (sbt_dc_tokens_next == sbt_dc_run) begin
+        if (sbt_dc_total > SBT_DP_LANES) begin
+          sbt_dc_out_count   = SBT_DP_LANES[SBT_DP_PUSH_W-1:0];
+          sbt_dc_tokens_next = sbt_dc_tokens_q + 3'd4 - {2'b00, sbt_dc_partial};
+        end else begin
+          sbt_dc_out_count   = sbt_dc_total[SBT_DP_PUSH_W-1:0];
           sbt_dc_tokens_next = 3'd0;
           if (sbt_dc_phase_q == SBT_DC_PHASE_AFTER) begin
             sbt_dc_phase_next = SBT_DC_PHASE_BEFORE;
@@ -543,38 +647,35 @@ module sbt_dcmp (
             sbt_dc_phase_next = SBT_DC_PHASE_ITEMS;
           end
         end
+        sbt_dc_map_next = {SBT_DMAP_BITS{1'b0}};
+        sbt_dc_map_count_next = 5'd0;
       end else begin
 
         // Items in order while their entries fit
-        for (k = 0; k < LANES; k = k + 1) begin
-          if (sbt_dc_head_item[k] && !sbt_dc_done_next[k] && !sbt_dc_item_stop) begin
-            sbt_dc_bit  = sbt_dc_head_hit[k];
-            sbt_dc_fill = sbt_dc_table_on && sbt_dc_map_count_next == SBT_DC_MAP_FULL - 1'b1;
-            sbt_dc_need = {1'b0, sbt_dc_fill} + {1'b0, !sbt_dc_bit};
-            if ({1'b0, sbt_dc_out_count} + {2'b00, sbt_dc_need} <= SBT_DP_LANES) begin
-              if (sbt_dc_table_on) begin
-                sbt_dc_map_next[sbt_dc_map_count_next] = sbt_dc_bit;
-                sbt_dc_map_count_next = sbt_dc_map_count_next + 1'b1;
-              end
-              if (sbt_dc_fill) begin
-                sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = dmap_entry(sbt_dc_map_next);
-                sbt_dc_out_count = sbt_dc_out_count + 1'b1;
-                sbt_dc_map_next = {SBT_DMAP_BITS{1'b0}};
-                sbt_dc_map_count_next = 5'd0;
-              end
-              if (!sbt_dc_bit) begin
-                sbt_dc_out[sbt_dc_out_count*SBT_DP_W+:SBT_DP_W] = daddr_entry(
-                  sbt_dc_head_length[k*SBT_DC_LEN_W+:SBT_DC_LEN_W],
-                  sbt_dc_head_payload[k*SBT_ADDR_W+:SBT_ADDR_W]
-                );
-                sbt_dc_out_count = sbt_dc_out_count + 1'b1;
-              end
-              sbt_dc_done_next[k] = 1'b1;
-            end else begin
-              sbt_dc_item_stop = 1'b1;
-            end
+        for (j = 0; j < SBT_DP_LANES; j = j + 1) begin
+          sbt_dc_pick = sbt_dc_lane_item[j*2+:2];
+          if (sbt_dc_lane_addr[j]) begin
+            sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = daddr_entry(
+                sbt_dc_head_less[sbt_dc_pick*3+:3], pick_lane(sbt_dc_head_payload, sbt_dc_pick));
+          end else if (sbt_dc_lane_map[j]) begin
+            sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = dmap_entry(sbt_dc_map_wide[SBT_DMAP_BITS-1:0]);
           end
         end
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (sbt_dc_send[k]) begin
+            sbt_dc_out_count = sbt_dc_upto[k*3+:3];
+          end
+        end
+        if (sbt_dc_table_on) begin
+          if (sbt_dc_map_full) begin
+            sbt_dc_map_next = {{(SBT_DMAP_BITS - 4) {1'b0}}, sbt_dc_map_wide[SBT_DMAP_BITS+:4]};
+            sbt_dc_map_count_next = sbt_dc_map_count_q + {2'b00, sbt_dc_sent} - SBT_DC_MAP_FULL;
+          end else begin
+            sbt_dc_map_next = sbt_dc_map_wide[SBT_DMAP_BITS-1:0];
+            sbt_dc_map_count_next = sbt_dc_map_count_q + {2'b00, sbt_dc_sent};
+          end
+        end
+        sbt_dc_done_next = sbt_dc_done_q | sbt_dc_send;
         if ((sbt_dc_done_next | ~sbt_dc_head_item) == {LANES{1'b1}}) begin
           sbt_dc_done_next = {LANES{1'b0}};
           if (sbt_dc_head_after != 3'd0) begin
@@ -598,7 +699,6 @@ module sbt_dcmp (
       sbt_dc_map_q <= {SBT_DMAP_BITS{1'b0}};
       sbt_dc_map_count_q <= 5'd0;
       sbt_dc_credit_q <= SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
-      dp_push <= {SBT_DP_PUSH_W{1'b0}};
     end else if (clear) begin
       sbt_dc_phase_q <= SBT_DC_PHASE_BEFORE;
       sbt_dc_tokens_q <= 3'd0;
@@ -606,7 +706,6 @@ module sbt_dcmp (
       sbt_dc_map_q <= {SBT_DMAP_BITS{1'b0}};
       sbt_dc_map_count_q <= 5'd0;
       sbt_dc_credit_q <= SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
-      dp_push <= {SBT_DP_PUSH_W{1'b0}};
     end else begin
       sbt_dc_phase_q <= sbt_dc_phase_next;
       sbt_dc_tokens_q <= sbt_dc_tokens_next;
@@ -615,6 +714,17 @@ module sbt_dcmp (
       sbt_dc_map_count_q <= sbt_dc_map_count_next;
       sbt_dc_credit_q <= sbt_dc_credit_q - {{(SBT_DP_CREDIT_W - SBT_DP_PUSH_W) {1'b0}}, sbt_dc_out_count} +
           {{(SBT_DP_CREDIT_W - SBT_DP_PUSH_W) {1'b0}}, dp_take};
+    end
+  end
+
+  // The raw reset gates the push alone, because the registered clear
+  // reaches the packet state only a cycle later.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dp_push <= {SBT_DP_PUSH_W{1'b0}};
+    end else if (clear || clear_port) begin
+      dp_push <= {SBT_DP_PUSH_W{1'b0}};
+    end else begin
       dp_push <= sbt_dc_out_count;
     end
   end
@@ -624,7 +734,7 @@ module sbt_dcmp (
   end
 
   // IDLE
-  assign idle = sbt_dc_groups_q == {SBT_DC_GROUP_CNT_W{1'b0}} && !sbt_dc_pop_q &&
+  assign idle = sbt_dc_groups_q == {SBT_DC_GROUP_CNT_W{1'b0}} &&
       sbt_dc_map_count_q == 5'd0 && sbt_dc_credit_q == SBT_DP_DEPTH[SBT_DP_CREDIT_W-1:0];
 
 endmodule

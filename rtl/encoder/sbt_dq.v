@@ -4,7 +4,7 @@ module sbt_dq (
     clk_core,
     rst_core_n,
     clear,
-    clear_push,
+    clear_port,
     push,
     push_data,
     take,
@@ -29,8 +29,8 @@ module sbt_dq (
 
   input wire clk_core;
   input wire rst_core_n;
-  input wire clear;
-  input wire clear_push;  // drops the push arriving in the same cycle
+  input wire clear;  // fabric reset, registered
+  input wire clear_port;  // fabric reset as it arrives, drops the push and the credit return
   input wire [SBT_DQ_PUSH_W-1:0] push;  // entries, 0 to 4
   input wire [DATA_W-1:0] push_data;
   input wire [SBT_DQ_PUSH_W-1:0] take;  // entries of the head window consumed this cycle
@@ -55,11 +55,19 @@ module sbt_dq (
   wire [SBT_DQ_BANKS*SBT_DE_W-1:0] sbt_dq_bank_head;
   wire [SBT_DQ_BANKS-1:0] sbt_dq_bank_busy;
 
+  // Bank buffer slot after this one
+  function [SBT_DQ_FIFO_CNT_W-1:0] next_slot;
+    input [SBT_DQ_FIFO_CNT_W-1:0] slot;
+    begin
+      next_slot = slot == SBT_DQ_FIFO_DEPTH - 1 ? {SBT_DQ_FIFO_CNT_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
   // WRITE REGISTER
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_dq_push_q <= {SBT_DQ_PUSH_W{1'b0}};
-    end else if (clear_push) begin
+    end else if (clear_port) begin
       sbt_dq_push_q <= {SBT_DQ_PUSH_W{1'b0}};
     end else begin
       sbt_dq_push_q <= push;
@@ -79,14 +87,22 @@ module sbt_dq (
     if (!rst_core_n) begin
       sbt_dq_wr_ptr <= {(SBT_DQ_PTR_W + 1) {1'b0}};
       sbt_dq_rd_ptr <= {(SBT_DQ_PTR_W + 1) {1'b0}};
-      take_count <= {SBT_DQ_PUSH_W{1'b0}};
     end else if (clear) begin
       sbt_dq_wr_ptr <= {(SBT_DQ_PTR_W + 1) {1'b0}};
       sbt_dq_rd_ptr <= {(SBT_DQ_PTR_W + 1) {1'b0}};
-      take_count <= {SBT_DQ_PUSH_W{1'b0}};
     end else begin
       sbt_dq_wr_ptr <= sbt_dq_wr_ptr + {{(SBT_DQ_PTR_W + 1 - SBT_DQ_PUSH_W) {1'b0}}, sbt_dq_push_q};
       sbt_dq_rd_ptr <= sbt_dq_rd_ptr + {{(SBT_DQ_PTR_W + 1 - SBT_DQ_PUSH_W) {1'b0}}, take};
+    end
+  end
+
+  // CREDIT RETURN
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      take_count <= {SBT_DQ_PUSH_W{1'b0}};
+    end else if (clear || clear_port) begin
+      take_count <= {SBT_DQ_PUSH_W{1'b0}};
+    end else begin
       take_count <= take;
     end
   end
@@ -127,10 +143,9 @@ module sbt_dq (
       reg [SBT_DQ_ROW_CNT_W-1:0] rd_row;
       reg in_flight;
       reg [SBT_DQ_FIFO_CNT_W-1:0] fill;
-      reg [SBT_DQ_FIFO_CNT_W-1:0] fill_next;
+      reg [SBT_DQ_FIFO_CNT_W-1:0] slot_wr;  // slot that the read in flight lands in
+      reg [SBT_DQ_FIFO_CNT_W-1:0] slot_rd;  // slot of the bank's head
       reg [SBT_DE_W-1:0] slot[0:SBT_DQ_FIFO_DEPTH-1];
-      reg [SBT_DE_W-1:0] slot_next[0:SBT_DQ_FIFO_DEPTH-1];
-      integer s;
 
       assign wr_offset = BANK - sbt_dq_wr_bank;
       assign rd_offset = BANK - sbt_dq_rd_bank;
@@ -140,7 +155,7 @@ module sbt_dq (
       assign pop = {1'b0, rd_offset} < take;
       assign wr_word = {{(STORE_W - SBT_DE_W) {1'b0}}, sbt_dq_turn_two[bank*SBT_DE_W+:SBT_DE_W]};
       assign sbt_dq_present[bank] = fill != {SBT_DQ_FIFO_CNT_W{1'b0}};
-      assign sbt_dq_bank_head[bank*SBT_DE_W+:SBT_DE_W] = slot[0];
+      assign sbt_dq_bank_head[bank*SBT_DE_W+:SBT_DE_W] = slot[slot_rd];
       assign sbt_dq_bank_busy[bank] = in_flight || fill != {SBT_DQ_FIFO_CNT_W{1'b0}};
 
       for (word = 0; word < SBT_DE_WORDS; word = word + 1) begin : g_word
@@ -155,50 +170,40 @@ module sbt_dq (
         );
       end
 
-      // Buffer shift and fill
-      always @(*) begin
-        for (s = 0; s < SBT_DQ_FIFO_DEPTH; s = s + 1) begin
-          slot_next[s] = slot[s];
-        end
-        fill_next = fill;
-        if (pop) begin
-          for (s = 0; s < SBT_DQ_FIFO_DEPTH - 1; s = s + 1) begin
-            slot_next[s] = slot[s+1];
-          end
-          fill_next = fill - 1'b1;
-        end
-        if (in_flight) begin
-          for (s = 0; s < SBT_DQ_FIFO_DEPTH; s = s + 1) begin
-            if (fill_next == s[SBT_DQ_FIFO_CNT_W-1:0]) begin
-              slot_next[s] = rd_word[SBT_DE_W-1:0];
-            end
-          end
-          fill_next = fill_next + 1'b1;
-        end
-      end
-
+      // Buffer as a ring, so no entry moves once it has landed
       always @(posedge clk_core or negedge rst_core_n) begin
         if (!rst_core_n) begin
           wr_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
           rd_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
           in_flight <= 1'b0;
           fill <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          slot_wr <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          slot_rd <= {SBT_DQ_FIFO_CNT_W{1'b0}};
         end else if (clear) begin
           wr_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
           rd_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
           in_flight <= 1'b0;
           fill <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          slot_wr <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          slot_rd <= {SBT_DQ_FIFO_CNT_W{1'b0}};
         end else begin
           wr_row <= wr_row + {{(SBT_DQ_ROW_CNT_W - 1) {1'b0}}, write};
           rd_row <= rd_row + {{(SBT_DQ_ROW_CNT_W - 1) {1'b0}}, issue};
           in_flight <= issue;
-          fill <= fill_next;
+          fill <= fill + {{(SBT_DQ_FIFO_CNT_W - 1) {1'b0}}, in_flight} -
+              {{(SBT_DQ_FIFO_CNT_W - 1) {1'b0}}, pop};
+          if (in_flight) begin
+            slot_wr <= next_slot(slot_wr);
+          end
+          if (pop) begin
+            slot_rd <= next_slot(slot_rd);
+          end
         end
       end
 
       always @(posedge clk_core) begin
-        for (s = 0; s < SBT_DQ_FIFO_DEPTH; s = s + 1) begin
-          slot[s] <= slot_next[s];
+        if (in_flight) begin
+          slot[slot_wr] <= rd_word[SBT_DE_W-1:0];
         end
       end
     end

@@ -43,7 +43,6 @@ module sbt_enc_data (
   reg [1:0] sbt_ed_va_code;
   reg [1:0] sbt_ed_table_code;
   reg sbt_ed_clear_q;  // fabric reset, a cycle late
-  wire sbt_ed_clear;
   wire [SBT_DQ_PUSH_W-1:0] sbt_ed_dq_count;
   wire [SBT_DQ_BANKS*SBT_DE_W-1:0] sbt_ed_dq_head;
   wire [SBT_DQ_PUSH_W-1:0] sbt_ed_dq_pop;
@@ -82,10 +81,13 @@ module sbt_enc_data (
   end
 
   // FABRIC RESET
-  // The clear is held for the reset cycle and the one after it. The second
-  // cycle covers a take or push decided in the reset cycle, so no credit
-  // and no entry leaves the unit from before the reset. A queue write in
-  // that second cycle is kept, because the front end may push again then.
+  // The unit's state is cleared from the registered copy, a cycle after the
+  // reset cycle, so the late reset input reaches only a few flops. The raw
+  // input drops the queue write and zeroes dq_take and dp_push in the reset
+  // cycle, and the registered clear does the same in the cycle after it, so
+  // no credit and no entry leaves the unit from before the reset. A queue
+  // write in that second cycle is kept, because the front end may push
+  // again then.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_ed_clear_q <= 1'b0;
@@ -94,14 +96,12 @@ module sbt_enc_data (
     end
   end
 
-  assign sbt_ed_clear = fabric_reset || sbt_ed_clear_q;
-
   // DATA QUEUE
   sbt_dq u_dq (
       .clk_core  (clk_core),
       .rst_core_n(rst_core_n),
-      .clear     (sbt_ed_clear),
-      .clear_push(fabric_reset),
+      .clear     (sbt_ed_clear_q),
+      .clear_port(fabric_reset),
       .push      (dq_push),
       .push_data (dq_data),
       .take      (sbt_ed_dq_pop),
@@ -115,7 +115,8 @@ module sbt_enc_data (
   sbt_dcmp u_dcmp (
       .clk_core      (clk_core),
       .rst_core_n    (rst_core_n),
-      .clear         (sbt_ed_clear),
+      .clear         (sbt_ed_clear_q),
+      .clear_port    (fabric_reset),
       .cfg_va_code   (sbt_ed_va_code),
       .cfg_table_code(sbt_ed_table_code),
       .head_count    (sbt_ed_dq_count),
@@ -128,11 +129,13 @@ module sbt_enc_data (
   );
 
   // IDLE
+  // The registered clear empties the unit at the same edge.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       data_idle <= 1'b1;
     end else begin
-      data_idle <= dq_push == {SBT_DQ_PUSH_W{1'b0}} && sbt_ed_dq_empty && sbt_ed_dcmp_idle;
+      data_idle <= dq_push == {SBT_DQ_PUSH_W{1'b0}} &&
+          (sbt_ed_clear_q || sbt_ed_dq_empty && sbt_ed_dcmp_idle);
     end
   end
 
