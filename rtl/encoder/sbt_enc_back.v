@@ -98,26 +98,33 @@ module sbt_enc_back (
   );
 
   // DATA PACKET QUEUE
-  // Flops, written from dp_push in lane order. The data unit holds a credit
-  // for every entry, so a push never finds the queue full.
-  reg [SBT_DP_W-1:0] sbt_eb_dp_mem[0:SBT_DP_DEPTH-1];
+  // Flops in four banks, entry n of the stream in bank n mod 4, so a push
+  // writes each bank at most once and the three oldest entries sit in three
+  // different banks. The data unit holds a credit for every entry, so a push
+  // never finds the queue full.
+  localparam LANES_W = SBT_DP_LANES * SBT_DP_W;
+  localparam TURN_ONE_W = (SBT_BE_DP_BANKS - 1) * SBT_DP_W;
+  localparam TURN_TWO_W = (SBT_BE_DP_BANKS - 2) * SBT_DP_W;
+
   reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_wr_ptr;
   reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_rd_ptr;
   reg [SBT_DP_CREDIT_W-1:0] sbt_eb_dp_count;
-  reg [SBT_BE_DP_HEADS-1:0] sbt_eb_dp_valid;
-  reg [SBT_BE_DP_HEADS*SBT_DP_W-1:0] sbt_eb_dp_head;
+  wire [SBT_BE_DP_HEADS-1:0] sbt_eb_dp_valid;
+  wire [SBT_BE_DP_HEADS*SBT_DP_W-1:0] sbt_eb_dp_head;
   wire [SBT_BE_DP_TAKE_W-1:0] sbt_eb_dp_pop;
   wire sbt_eb_dp_empty = sbt_eb_dp_count == {SBT_DP_CREDIT_W{1'b0}};
-  reg [SBT_BE_DP_PTR_W-1:0] sbt_eb_dp_slot;
-  integer e;
-
-  always @(*) begin
-    for (e = 0; e < SBT_BE_DP_HEADS; e = e + 1) begin
-      sbt_eb_dp_slot = sbt_eb_dp_rd_ptr + e[SBT_BE_DP_PTR_W-1:0];
-      sbt_eb_dp_valid[e] = sbt_eb_dp_count > e[SBT_DP_CREDIT_W-1:0];
-      sbt_eb_dp_head[e*SBT_DP_W+:SBT_DP_W] = sbt_eb_dp_mem[sbt_eb_dp_slot];
-    end
-  end
+  wire [SBT_BE_DP_BANK_W-1:0] sbt_eb_dp_wr_bank = sbt_eb_dp_wr_ptr[SBT_BE_DP_BANK_W-1:0];
+  wire [SBT_BE_DP_ROW_W-1:0] sbt_eb_dp_wr_row = sbt_eb_dp_wr_ptr[SBT_BE_DP_PTR_W-1:SBT_BE_DP_BANK_W];
+  wire [SBT_BE_DP_BANK_W-1:0] sbt_eb_dp_rd_bank = sbt_eb_dp_rd_ptr[SBT_BE_DP_BANK_W-1:0];
+  wire [SBT_BE_DP_ROW_W-1:0] sbt_eb_dp_rd_row = sbt_eb_dp_rd_ptr[SBT_BE_DP_PTR_W-1:SBT_BE_DP_BANK_W];
+  wire [LANES_W-1:0] sbt_eb_dp_wr_one;
+  wire [LANES_W-1:0] sbt_eb_dp_wr_two;
+  wire [LANES_W-1:0] sbt_eb_dp_bank_entry;
+  wire [LANES_W-1:0] sbt_eb_dp_rd_one;
+  // The last lane after the turns is the entry behind the third head.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES_W-1:0] sbt_eb_dp_rd_two;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -138,13 +145,62 @@ module sbt_enc_back (
     end
   end
 
-  always @(posedge clk_core) begin
-    for (e = 0; e < SBT_DP_LANES; e = e + 1) begin
-      if (e[SBT_DP_PUSH_W-1:0] < dp_push) begin
-        sbt_eb_dp_mem[sbt_eb_dp_wr_ptr+e[SBT_BE_DP_PTR_W-1:0]] <= dp_data[e*SBT_DP_W+:SBT_DP_W];
+  // Write rotation
+  // Lane k of a push is entry wr_ptr + k, so bank b takes lane
+  // (b - wr_ptr) mod 4. The turns are selected by flops, so only the bank
+  // enables see dp_push.
+  assign sbt_eb_dp_wr_one = sbt_eb_dp_wr_bank[0] ?
+      {dp_data[TURN_ONE_W-1:0], dp_data[LANES_W-1:TURN_ONE_W]} : dp_data;
+  assign sbt_eb_dp_wr_two = sbt_eb_dp_wr_bank[1] ?
+      {sbt_eb_dp_wr_one[TURN_TWO_W-1:0], sbt_eb_dp_wr_one[LANES_W-1:TURN_TWO_W]} : sbt_eb_dp_wr_one;
+
+  // Banks
+  // A bank below the first one written or read is a row further on.
+  genvar bank;
+  generate
+    for (bank = 0; bank < SBT_BE_DP_BANKS; bank = bank + 1) begin : g_dp_bank
+      localparam [SBT_BE_DP_BANK_W-1:0] BANK = bank;
+      wire [SBT_BE_DP_BANK_W-1:0] offset;  // lane of the push that lands here
+      wire write;
+      wire [SBT_BE_DP_ROW_W-1:0] wr_row;
+      wire [SBT_BE_DP_ROW_W-1:0] rd_row;
+      reg [SBT_DP_W-1:0] entry[0:SBT_BE_DP_ROWS-1];
+
+      assign offset = BANK - sbt_eb_dp_wr_bank;
+      assign write = {1'b0, offset} < dp_push;
+      // The last bank is never below another, so its compares are constant.
+      /* verilator lint_off CMPCONST */
+      assign wr_row = sbt_eb_dp_wr_row + {{(SBT_BE_DP_ROW_W - 1) {1'b0}}, BANK < sbt_eb_dp_wr_bank};
+      assign rd_row = sbt_eb_dp_rd_row + {{(SBT_BE_DP_ROW_W - 1) {1'b0}}, BANK < sbt_eb_dp_rd_bank};
+      /* verilator lint_on CMPCONST */
+
+      always @(posedge clk_core) begin
+        if (write) begin
+          entry[wr_row] <= sbt_eb_dp_wr_two[bank*SBT_DP_W+:SBT_DP_W];
+        end
       end
+
+      assign sbt_eb_dp_bank_entry[bank*SBT_DP_W+:SBT_DP_W] = entry[rd_row];
     end
-  end
+  endgenerate
+
+  // Heads
+  // Head e sits in bank (rd_ptr + e) mod 4, so the bank outputs turn back by
+  // the read bank.
+  assign sbt_eb_dp_rd_one = sbt_eb_dp_rd_bank[0] ?
+      {sbt_eb_dp_bank_entry[SBT_DP_W-1:0], sbt_eb_dp_bank_entry[LANES_W-1:SBT_DP_W]} :
+      sbt_eb_dp_bank_entry;
+  assign sbt_eb_dp_rd_two = sbt_eb_dp_rd_bank[1] ?
+      {sbt_eb_dp_rd_one[2*SBT_DP_W-1:0], sbt_eb_dp_rd_one[LANES_W-1:2*SBT_DP_W]} : sbt_eb_dp_rd_one;
+  assign sbt_eb_dp_head = sbt_eb_dp_rd_two[SBT_BE_DP_HEADS*SBT_DP_W-1:0];
+
+  genvar head;
+  generate
+    for (head = 0; head < SBT_BE_DP_HEADS; head = head + 1) begin : g_dp_head
+      localparam [SBT_DP_CREDIT_W-1:0] HEAD = head;
+      assign sbt_eb_dp_valid[head] = sbt_eb_dp_count > HEAD;
+    end
+  endgenerate
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin

@@ -74,3 +74,7 @@ localparam SBT_BE_WORD_BYTES = 8;
 localparam SBT_BE_DP_HEADS = 3;
 localparam SBT_BE_DP_TAKE_W = 2;
 localparam SBT_BE_DP_PTR_W = 4;
+localparam SBT_BE_DP_BANKS = 4;  // entry n in bank n mod 4
+localparam SBT_BE_DP_BANK_W = 2;
+localparam SBT_BE_DP_ROWS = 4;
+localparam SBT_BE_DP_ROW_W = 2;
