@@ -896,7 +896,7 @@ nonzero only ahead of an item, and AFTER only on the group's last entry.
 =========  =====  ============================================================
 field      bits   meaning
 =========  =====  ============================================================
-ADDR       64     effective address as presented, canonicalized here
+ADDR       64     effective address as presented
 INDEX      4      ((block start + offset) >> 1) mod 16
 ITEM       1      the entry holds an item (clear in a count entry)
 BEFORE     3      barriers of the group ahead of the item
@@ -923,10 +923,10 @@ to bank (write pointer + k) mod 4, so a group lands in one row of each
 bank. The push is registered before the macro write, as in the barrier
 queue.
 
-Each bank reads ahead into a buffer of three entries in flops. A read is
-issued from registered counts only, so the compressor's take reaches flops
-and never a macro pin. Three entries cover the read in flight at one take
-a cycle. The compressor sees a window of the four oldest entries, one from
+Each bank reads ahead into a ring of three entries in flops, so an entry
+never moves once it has landed. A read is issued from registered counts
+only, so the compressor's take reaches flops and never a macro pin. Three
+entries cover the read in flight at one take a cycle. The compressor sees a window of the four oldest entries, one from
 each bank, and takes 0 to 4 of them in order.
 
 Compressor pipeline
@@ -934,27 +934,38 @@ Compressor pipeline
 
 A read set holds barriers only at its ends. The compressor stops a read
 before an entry whose BEFORE is nonzero, unless that entry is first, and
-after an entry whose AFTER is nonzero. It reads only while fewer than 8
-read sets are between stage 1 and the packet stage.
+after an entry whose AFTER is nonzero. It reads only while fewer than 6
+read sets are between stage 1 and the packet stage. A set returns its
+credit in the cycle the packet stage pops it. At one read a cycle a set
+holds its credit for six cycles, which is also the depth of the read-set
+buffer.
 
 =====  ===========================================================================
 stage  work
 =====  ===========================================================================
 s0     window from the bank buffers, take count, read-set credit
-s1     canonical addresses, table index, reference address and stride source,
-       valid bits, last addresses and the previous item updated in order
-s2     low 32 bits of A - R
-s3     high 32 bits with the carry, canonical from bit VA-1
+s1     reference address and stride source, valid bits, last addresses and
+       the previous item updated in order
+s2     low 32 bits of A - R, high 32 bits without the low carry
+s3     low carry added to the high half, canonical from bit VA-1
 s4     stride fit, hit compare, strides written, sign-run trim
-s5     read-set buffer (8 sets), packet stage, then ``dp_push`` and ``dp_data``
+s5     read-set buffer (6 sets), packet stage, then ``dp_push`` and ``dp_data``
 =====  ===========================================================================
+
+Stage 1 registers only the fields that later stages read: the four
+addresses, the masked indexes, the item bits of the lanes taken, the
+first entry's BEFORE and the set's AFTER. Addresses are kept as presented
+up to the subtract. Every later use is modulo 2^VA, so only the delta is
+canonicalized.
 
 The valid bits and last addresses are updated at s1 as each read set
 passes, because they need no arithmetic. Every item therefore finds its
 reference address there, from an earlier item of the same read or from the
-table, and the only loop is the table write itself. A barrier that opens a
-read set hides the table from its items, and one that closes a set clears
-the table behind it.
+table, and the only loop is the table write itself. An entry written by a
+read takes the address of the last lane that names it, through one 4:1
+select driven by a small priority decode, and the strides are written the
+same way at s4. A barrier that opens a read set hides the table from its
+items, and one that closes a set clears the table behind it.
 
 The stride needs the delta, so it is compared and written at s4. An item
 whose entry was last written by an earlier item of the same read takes
@@ -970,13 +981,16 @@ first item (a DPMAP when the data map holds bits, then one token each), its
 items, and the barriers behind its last item. It sends up to four entries a
 cycle and only while at least four output credits are free. Items go in
 order while their entries fit, so a read set of four items that produces
-at most four entries takes one cycle. A set with barriers takes one cycle
+at most four entries takes one cycle. A running count of the entries ahead
+of each item gives the lane of its DMAP and DADDR, and each output lane
+selects the one item that lands there. A set with barriers takes one cycle
 more for each barrier run, and up to two more when its items need more
 than four entries.
 
-The first output entry leaves on ``dp_push`` 10 cycles at the earliest after its entry is
-presented on ``dq_push``: 2 cycles to the macro write, 2 to the bank
-buffer, then s0 to s5 and the output register.
+The first output entry leaves on ``dp_push`` 10 cycles at the earliest
+after its entry is presented on ``dq_push``: 2 cycles to the macro write,
+2 to the bank buffer, then s0 to s5 and the output register. The back
+end's idle margin needs at least 4.
 
 Idle rule
 ~~~~~~~~~
@@ -991,10 +1005,15 @@ interval was closed.
 Fabric reset
 ~~~~~~~~~~~~
 
-The clear is applied in the reset cycle and the one after it, so neither
-``dq_take`` nor ``dp_push`` carries anything from before the reset. A queue
+The unit registers ``fabric_reset`` once and clears its state from the
+registered copy, in the cycle after the reset cycle. The input arrives
+late, so it reaches only that flop and the clear gates of three port
+registers. In the reset cycle the raw input drops the queue write and
+zeroes ``dq_take`` and ``dp_push``, and the registered copy zeroes them
+again in the cycle after it. Neither port therefore carries anything from before the reset. A queue
 write in the second cycle is kept. The output credits return to 16 and a
-``dp_take`` in either cycle is ignored.
+``dp_take`` in either cycle is ignored. ``data_idle`` is computed as if
+the unit were already empty in the second cycle.
 
 Verification
 ~~~~~~~~~~~~
@@ -1026,6 +1045,16 @@ every entry, so a push never finds the queue full. The former reads the
 three oldest entries and takes up to three a cycle. The number it took
 returns one cycle later on ``dp_take``. A fabric reset empties the queue
 in the cycle it arrives, like the main and barrier queues.
+
+The flops are arranged as four banks of four rows, and entry n of the
+stream is placed in bank n mod 4, as in the barrier queue. The lanes of a
+push are turned by the low two bits of the write pointer, so every bank
+takes at most one entry a cycle and only the bank write enables depend on
+``dp_push``. The three oldest entries are always in three different
+banks. Each bank reads the row of the read pointer, or the next row when
+the bank lies below the read pointer's bank, and the four bank outputs are
+turned back by that bank to give the heads in order. The former reads
+every field of an entry, so all 77 bits stay in flops.
 
 Data packets in the former
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
