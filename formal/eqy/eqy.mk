@@ -326,3 +326,19 @@ formal-miter-m085: $(FORMAL_MITER_M085_SRC) $(FORMAL_MITER_M085_RTL) $(FORMAL_EQ
 	exit $$status
 
 FORMAL_TARGETS += formal-miter-m085
+
+# DATA UNIT
+# M104 resets the data unit's delayed fabric reset to 1, so the gate alone
+# is cleared at the first core edge out of reset. Every flop with a clear
+# still holds its reset value then, and the only input that the clear
+# ignores is dp_take, which the back end's flop holds at zero until that
+# edge. The miter proves every output, macro pin and flop of both copies
+# equal by induction over one step, in about three minutes with bitwuzla.
+# The register-file macros are removed and both copies read the same free
+# data.
+FORMAL_MITER_M104_SRC := formal/eqy/sbt_enc_data_m104_miter.sv rtl/encoder/sbt_dq.v rtl/encoder/sbt_dcmp.v \
+  rtl/encoder/sbt_trim.v rtl/lib/sbt_ram_rf.v rtl/lib/sim/fakeregfile_64x64.v
+
+$(eval $(call miter_proof,m104,M104,formal/eqy/sbt_enc_data_m104.sby,$(FORMAL_MITER_M104_SRC),rtl/encoder/sbt_enc_data.v,sbt_enc_data))
+
+FORMAL_TARGETS += formal-miter-m104

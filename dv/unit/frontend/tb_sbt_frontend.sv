@@ -1395,6 +1395,31 @@ module tb_sbt_frontend;
     finish_loose("stall with the data queue as the limit drops nothing");
   endtask
 
+  // A fabric reset disables the hart and discards its queues, so no data
+  // entry may follow a drained group until the hart is enabled again. The
+  // next session then starts as after power-on.
+  task automatic data_fabric_reset();
+    record_t group[$];
+    item_t   items[$];
+    start_data(2'd3);
+    group = '{block(64'h6000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h12)};
+    items = '{access (2'd0, 5'd0, 1'b0, 64'hA_0000), access (2'd0, 5'd4, 1'b1, 64'hA_0008)};
+    data_step(group, items, 4'b0001, 4'b0001, 2'd3);
+    idle(12);
+
+    fabric_reset = 1'b1;
+    hart_enable  = 1'b0;
+    idle(4);
+    fabric_reset = 1'b0;
+    idle(16);
+
+    start_data(2'd3);
+    group = '{block(64'h6100, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h12)};
+    items = '{access (2'd0, 5'd2, 1'b0, 64'hA_0100)};
+    data_step(group, items, 4'b0001, 4'b0001, 2'd3);
+    finish_data("no data entry in or after a fabric reset");
+  endtask
+
   initial begin
     repeat (3) @(negedge clk_core);
     rst_core_n = 1'b1;
@@ -1426,6 +1451,7 @@ module tb_sbt_frontend;
     data_bare_barriers();
     data_overflow();
     data_stall();
+    data_fabric_reset();
 
     idle(40);
     checks++;
