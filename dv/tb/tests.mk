@@ -183,9 +183,10 @@ dt_stores_only_SET := data_mode=2 data_table=4 0.data_table=0 7.data_table=16
 dt_sv39_upper_PROGS := sv39_upper
 dt_sv39_upper_SET := $(sv39_upper_SET) data_mode=3 data_table=16 1.data_table=0 2.data_mode=1 \
   3.data_table=4
-# Four iterations of a two-instruction pointer chase fill one group.
+# Four iterations of a two-instruction pointer chase fill one group. The
+# buffer wraps, and SYNC_PER 256 keeps an entry point of every hart in it.
 dt_four_per_group_PROGS := data_walk
-dt_four_per_group_SET := group_instructions=8 $(DATA_MIX) 7.data_mode=1 max_records=13000
+dt_four_per_group_SET := group_instructions=8 sync_per=256 $(DATA_MIX) 7.data_mode=1 max_records=13000
 dt_trap_sides_PROGS := sys_write
 dt_trap_sides_SET := bmap=8 jtc=4 ras=8 data_mode=3 $(filter %.data_table=%,$(DATA_MIX))
 dt_stride_sync_PROGS := data_walk
@@ -206,12 +207,17 @@ dt_flush_loop_SET := bmap=32 data_mode=1 data_table=0 1.data_table=16 2.data_mod
 dt_wrap_chase_PROGS := data_walk
 dt_wrap_chase_SET := va=48 bmap=32 jtc=16 ras=32 sync_per=4096 data_mode=1 data_table=0 \
   7.data_table=16
+# With data trace on, 4,000 records a hart keep the buffer from wrapping, so
+# the SYNCs after the reset can be found.
 dt_reset_core_PROGS := $(MEASURED)
-dt_reset_core_SET := max_records=6000 $(DATA_MIX) 7.data_mode=3
+dt_reset_core_SET := max_records=4000 $(DATA_MIX) 7.data_mode=3
 dt_reset_fabric_PROGS := $(MEASURED)
 dt_reset_fabric_SET := $(DATA_MIX) 7.data_mode=2
-dt_cfg_random_PROGS := $(cfg_random_PROGS) data_walk
-dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3000
+# sv39_upper makes its first loads after about 3,000 records. data_walk is
+# left out, because it only clears its arrays in its first 7,000 records, and
+# that many records wrap the buffer past the entry points of long periods.
+dt_cfg_random_PROGS := $(cfg_random_PROGS)
+dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3200
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
@@ -298,11 +304,13 @@ tb-check-args:
 	  || { echo "FAIL: $(TEST) is not a known test ($(TB_CI_LIST) lists them)"; exit 1; }
 	@test -n "$(SEED)" || { echo "FAIL: tb-run needs TEST=name SEED=n"; exit 1; }
 
+# Each setting is quoted for the shell, because a symbol reference such as
+# &walk_sum would otherwise put the command in the background.
 tb-run: tb-check-args $(TB_SIM) $(TB_RETIRE) $(MODEL)
 	@rm -rf $(TB_RUN) $(if $(TB_COVERAGE_ARG),$(COVERAGE_DATA)/$(TEST)_$(SEED).dat)
 	@mkdir -p $(TB_RUN) $(if $(TB_COVERAGE_ARG),$(COVERAGE_DATA))
 	@$(PYTHON) dv/tb/common/tb_config.py --harts $(TB_HARTS) --cfg-dir $(TB_CFG_DIR) --cfg $(TB_CFG) \
-	  --set $(TB_SET) --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
+	  --set $(foreach setting,$(TB_SET),'$(setting)') --progs $(TB_PROGS) --prog-dir $(TB_PROG_DIR) --retire-dir $(TB_DIR)/retire \
 	  --out-dir $(TB_RUN) --seed $(SEED) --max-records $(TB_MAX_RECORDS) > $(TB_RUN)/plusargs || { echo "FAIL: $(TEST) $(SEED) configuration"; exit 1; }
 	@start=$$(date +%s); \
 	$(abspath $(TB_SIM)) +test=$(TEST) +seed=$(SEED) +out_dir=$(TB_RUN)/ +max_records=$(TB_MAX_RECORDS) \

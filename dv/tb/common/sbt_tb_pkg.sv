@@ -61,7 +61,8 @@ package sbt_tb_pkg;
   longint unsigned latency_high[MAX_HARTS];
 
   // Memory record cases, counted by the core models as they drive
-  longint unsigned memory_driven[MAX_HARTS];
+  longint unsigned memory_loads[MAX_HARTS];
+  longint unsigned memory_stores[MAX_HARTS];
   longint unsigned memory_four_one_pc[MAX_HARTS];  // four records of one instruction
   longint unsigned memory_around_trap[MAX_HARTS];  // records before and after a trap record
   longint unsigned memory_split_blocks[MAX_HARTS];
@@ -135,11 +136,17 @@ package sbt_tb_pkg;
     r.mem_count++;
   endfunction
 
-  // A block with more memory records than a group takes is cut before its
-  // fifth one. The instruction count of each part is only an estimate from
-  // the sizes, which is enough because no packet carries it.
-  function automatic void split_block(record_t r, output record_t head, output record_t tail);
-    int cut = r.mem_offset[MEMORY_LANES];
+  // A block is cut before its memory record number head_memory, for example
+  // before the fifth when it holds more than a group takes. The instruction
+  // count of each part is only an estimate from the sizes, which is enough
+  // because no packet carries it.
+  function automatic bit can_split(record_t r, int head_memory);
+    return r.count >= 2 && head_memory < r.mem_count && r.mem_offset[head_memory] > 0;
+  endfunction
+
+  function automatic void split_block(record_t r, int head_memory, output record_t head,
+                                      output record_t tail);
+    int cut = r.mem_offset[head_memory];
     int tail_size = r.size - cut;
     int head_count = (cut + 3) / 4;
     if (r.count - head_count > tail_size / 2) head_count = r.count - tail_size / 2;
@@ -152,16 +159,16 @@ package sbt_tb_pkg;
     head.kind = KIND_NONE;
     head.taken = 1'b0;
     head.target = '0;
-    head.mem_count = MEMORY_LANES;
+    head.mem_count = head_memory;
     tail = r;
     tail.start = r.start + 64'(cut);
     tail.count = r.count - head_count;
     tail.size = tail_size;
-    tail.mem_count = r.mem_count - MEMORY_LANES;
+    tail.mem_count = r.mem_count - head_memory;
     for (int i = 0; i < tail.mem_count; i++) begin
-      tail.mem_offset[i] = r.mem_offset[MEMORY_LANES+i] - cut;
-      tail.mem_store[i] = r.mem_store[MEMORY_LANES+i];
-      tail.mem_addr[i] = r.mem_addr[MEMORY_LANES+i];
+      tail.mem_offset[i] = r.mem_offset[head_memory+i] - cut;
+      tail.mem_store[i] = r.mem_store[head_memory+i];
+      tail.mem_addr[i] = r.mem_addr[head_memory+i];
     end
   endfunction
 
@@ -605,6 +612,7 @@ package sbt_tb_pkg;
 
     int bubble_percent = 15;
     int min_instructions = 1;
+    bit cut_at_traps;  // split the blocks on both sides of each trap
     bit hold;
     bit logging = 1;
     bit log_closed;
@@ -663,6 +671,7 @@ package sbt_tb_pkg;
       end
       $fclose(fd);
       split_memory_blocks();
+      if (cut_at_traps) split_around_traps();
       if (loaded == 0) fail($sformatf("hart %0d: no records in %s", hart, path));
       return loaded;
     endfunction
@@ -672,10 +681,36 @@ package sbt_tb_pkg;
       record_t tail;
       for (int i = 0; i < records.size(); i++) begin
         if (records[i].mem_count <= MEMORY_LANES) continue;
-        split_block(records[i], head, tail);
+        split_block(records[i], MEMORY_LANES, head, tail);
         records[i] = head;
         records.insert(i + 1, tail);
         memory_split_blocks[hart]++;
+      end
+    endfunction
+
+    // The block ahead of a trap keeps only its last memory instruction and
+    // the handler block only its first, so that the three records fit one
+    // group of eight instructions and four memory records.
+    function void split_around_traps();
+      record_t head;
+      record_t tail;
+      for (int i = 1; i + 1 < records.size(); i++) begin
+        if (records[i].kind != KIND_TRAP || records[i-1].mem_count == 0 ||
+            records[i+1].mem_count == 0)
+          continue;
+        if (can_split(records[i+1], 1)) begin
+          split_block(records[i+1], 1, head, tail);
+          records[i+1] = head;
+          records.insert(i + 2, tail);
+          memory_split_blocks[hart]++;
+        end
+        if (can_split(records[i-1], records[i-1].mem_count - 1)) begin
+          split_block(records[i-1], records[i-1].mem_count - 1, head, tail);
+          records[i-1] = head;
+          records.insert(i, tail);
+          memory_split_blocks[hart]++;
+          i++;
+        end
       end
     endfunction
 
@@ -796,12 +831,13 @@ package sbt_tb_pkg;
           vif.mr_store[lane] = group[block].mem_store[i];
           vif.mr_addr[lane] = group[block].mem_addr[i];
           pc[lane] = group[block].start + 64'(group[block].mem_offset[i]);
+          if (group[block].mem_store[i]) memory_stores[hart]++;
+          else memory_loads[hart]++;
           if (trap_lane < 0) before_trap = 1'b1;
           else after_trap = 1'b1;
           lane++;
         end
       end
-      memory_driven[hart] += 64'(lane);
       if (lane == MEMORY_LANES && pc[0] == pc[1] && pc[0] == pc[2] && pc[0] == pc[3])
         memory_four_one_pc[hart]++;
       if (before_trap && after_trap) memory_around_trap[hart]++;

@@ -2711,20 +2711,27 @@ module tb_top;
   function automatic void note_memory_cases();
     for (int h = 0; h < hart_count; h++)
       note($sformatf(
-           "hart %0d: HART_DCFG 0x%02h, %0d memory records driven, %0d groups with four of one instruction, %0d with records around a trap, %0d blocks split",
+           "hart %0d: HART_DCFG 0x%02h, %0d loads and %0d stores driven, %0d groups with four of one instruction, %0d with records around a trap, %0d blocks split",
            h,
            data_cfg[h],
-           memory_driven[h],
+           memory_loads[h],
+           memory_stores[h],
            memory_four_one_pc[h],
            memory_around_trap[h],
            memory_split_blocks[h]
            ));
   endfunction
 
+  // MODE bit 0 selects loads and bit 1 stores.
   function automatic void require_memory_records();
     for (int h = 0; h < hart_count; h++)
-      if (data_cfg[h] != 0 && memory_driven[h] == 0)
-        fail($sformatf("hart %0d: data trace on and no memory record driven", h));
+      if ((data_cfg[h][0] ? memory_loads[h] : 0) + (data_cfg[h][1] ? memory_stores[h] : 0) == 0 &&
+          data_cfg[h][1:0] != 2'd0)
+        fail($sformatf(
+             "hart %0d: data mode %0d and no memory record of a kind it selects driven",
+             h,
+             data_cfg[h][1:0]
+             ));
   endfunction
 
   function automatic void require_four_one_pc();
@@ -2978,6 +2985,7 @@ module tb_top;
       int found = 0;
       int offset = -1;
       int address_bytes = (int'(hart_cfg[h][6:0]) + 7) / 8;
+      int data_byte = (data_cfg[h][1:0] != 2'd0) ? 1 : 0;  // data config byte
       int expected = twice[h] ? 2 : 1;
       logic [63:0] stamp = '0;
 
@@ -3002,11 +3010,11 @@ module tb_top;
              "hart %0d: %0d entry points with a restart SYNC, expected %0d", h, found, expected));
         continue;
       end
-      if (offset + 16 + address_bytes > stream.size()) begin
+      if (offset + 16 + data_byte + address_bytes > stream.size()) begin
         fail($sformatf("hart %0d: the restart SYNC at stream byte %0d is cut", h, offset));
         continue;
       end
-      for (int b = 0; b < 8; b++) stamp[8*b+:8] = stream[offset+8+address_bytes+b];
+      for (int b = 0; b < 8; b++) stamp[8*b+:8] = stream[offset+8+data_byte+address_bytes+b];
       if (!stamp_ready[h]) begin
         fail($sformatf("hart %0d: no admitted group with a block after the restart", h));
       end else if (latency_low[h] != latency_high[h]) begin
@@ -3269,6 +3277,7 @@ module tb_top;
         require_four_one_pc();
       end
       "dt_trap_sides": begin
+        for (int h = 0; h < HARTS; h++) cores[h].cut_at_traps = 1'b1;
         test_programs(max_records);
         require_around_trap();
       end
