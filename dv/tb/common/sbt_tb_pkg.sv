@@ -31,8 +31,8 @@ package sbt_tb_pkg;
     int          cause;
     int          mem_count;
     int          mem_offset[BLOCK_MEMORY];
-    bit          mem_store [BLOCK_MEMORY];
-    logic [63:0] mem_addr  [BLOCK_MEMORY];
+    bit          mem_store[BLOCK_MEMORY];
+    logic [63:0] mem_addr[BLOCK_MEMORY];
   } record_t;
 
   typedef record_t record_queue_t[$];
@@ -104,9 +104,8 @@ package sbt_tb_pkg;
   endfunction
 
   function automatic string format_memory(int block, record_t r, int index);
-    return $sformatf(
-        "M %0d %0d %0d %016h", block, r.mem_offset[index], r.mem_store[index], r.mem_addr[index]
-    );
+    return $sformatf("M %0d %0d %0d %016h", block, r.mem_offset[index], r.mem_store[index],
+                     r.mem_addr[index]);
   endfunction
 
   // Retire trace form, without the block: M <offset> <store> <addr>
@@ -118,21 +117,21 @@ package sbt_tb_pkg;
     fields = $sscanf(line, "M %d %d %h", offset, store, addr);
     if (fields != 3 || r.mem_count >= BLOCK_MEMORY || offset < 0 || offset >= r.size) return 1'b0;
     r.mem_offset[r.mem_count] = offset;
-    r.mem_store[r.mem_count] = store[0];
-    r.mem_addr[r.mem_count] = addr;
+    r.mem_store[r.mem_count]  = store[0];
+    r.mem_addr[r.mem_count]   = addr;
     r.mem_count++;
     return 1'b1;
   endfunction
 
   function automatic void add_memory(inout record_t r, input int offset, input bit store,
-                                      input logic [63:0] addr);
+                                     input logic [63:0] addr);
     if (r.mem_count >= BLOCK_MEMORY) begin
       fail("synthetic block with more than 8 memory records");
       return;
     end
     r.mem_offset[r.mem_count] = offset;
-    r.mem_store[r.mem_count] = store;
-    r.mem_addr[r.mem_count] = addr;
+    r.mem_store[r.mem_count]  = store;
+    r.mem_addr[r.mem_count]   = addr;
     r.mem_count++;
   endfunction
 
@@ -167,8 +166,8 @@ package sbt_tb_pkg;
     tail.mem_count = r.mem_count - head_memory;
     for (int i = 0; i < tail.mem_count; i++) begin
       tail.mem_offset[i] = r.mem_offset[head_memory+i] - cut;
-      tail.mem_store[i] = r.mem_store[head_memory+i];
-      tail.mem_addr[i] = r.mem_addr[head_memory+i];
+      tail.mem_store[i]  = r.mem_store[head_memory+i];
+      tail.mem_addr[i]   = r.mem_addr[head_memory+i];
     end
   endfunction
 

@@ -1368,8 +1368,7 @@ module tb_top;
            idle_limit
            ));
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), HART_CFG_RESET);
-    if (data_trace)
-      for (int h = 0; h < HARTS; h++) apb.check(REG_HART_DCFG + 17'(4 * h), 32'h0);
+    if (data_trace) for (int h = 0; h < HARTS; h++) apb.check(REG_HART_DCFG + 17'(4 * h), 32'h0);
     apb.check(REG_SYNC_PER, 32'd4096);
     fabric_in_reset = 1'b0;
 
@@ -2710,40 +2709,40 @@ module tb_top;
   // DATA TRACE
   function automatic void note_memory_cases();
     for (int h = 0; h < hart_count; h++)
-      note($sformatf(
-           "hart %0d: HART_DCFG 0x%02h, %0d loads and %0d stores driven, %0d groups with four of one instruction, %0d with records around a trap, %0d blocks split",
-           h,
-           data_cfg[h],
-           memory_loads[h],
-           memory_stores[h],
-           memory_four_one_pc[h],
-           memory_around_trap[h],
-           memory_split_blocks[h]
-           ));
+    note($sformatf(
+         "hart %0d: HART_DCFG 0x%02h, %0d loads and %0d stores driven, %0d groups with four of one instruction, %0d with records around a trap, %0d blocks split",
+         h,
+         data_cfg[h],
+         memory_loads[h],
+         memory_stores[h],
+         memory_four_one_pc[h],
+         memory_around_trap[h],
+         memory_split_blocks[h]
+         ));
   endfunction
 
   // MODE bit 0 selects loads and bit 1 stores.
   function automatic void require_memory_records();
     for (int h = 0; h < hart_count; h++)
-      if ((data_cfg[h][0] ? memory_loads[h] : 0) + (data_cfg[h][1] ? memory_stores[h] : 0) == 0 &&
+    if ((data_cfg[h][0] ? memory_loads[h] : 0) + (data_cfg[h][1] ? memory_stores[h] : 0) == 0 &&
           data_cfg[h][1:0] != 2'd0)
-        fail($sformatf(
-             "hart %0d: data mode %0d and no memory record of a kind it selects driven",
-             h,
-             data_cfg[h][1:0]
-             ));
+      fail($sformatf(
+           "hart %0d: data mode %0d and no memory record of a kind it selects driven",
+           h,
+           data_cfg[h][1:0]
+           ));
   endfunction
 
   function automatic void require_four_one_pc();
     for (int h = 0; h < hart_count; h++)
-      if (memory_four_one_pc[h] == 0)
-        fail($sformatf("hart %0d: no group with four records of one instruction", h));
+    if (memory_four_one_pc[h] == 0)
+      fail($sformatf("hart %0d: no group with four records of one instruction", h));
   endfunction
 
   function automatic void require_around_trap();
     for (int h = 0; h < hart_count; h++)
-      if (memory_around_trap[h] == 0)
-        fail($sformatf("hart %0d: no group with memory records around a trap record", h));
+    if (memory_around_trap[h] == 0)
+      fail($sformatf("hart %0d: no group with memory records around a trap record", h));
   endfunction
 
   // Every group holds a trap record with loads ahead of it and memory
@@ -3207,7 +3206,7 @@ module tb_top;
         test != "trap_storm_entry" && test != "dt_wrap_chase")
       max_records = 4000;
     for (int h = 0; h < HARTS; h++)
-      void'($value$plusargs($sformatf("group_instructions%0d=%%d", h), group_instructions[h]));
+    void'($value$plusargs($sformatf("group_instructions%0d=%%d", h), group_instructions[h]));
 
     // Both resets fall at 1 ps, so that the asynchronous resets see an edge.
     rst_core_n   = 1'b1;
