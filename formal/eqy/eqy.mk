@@ -333,8 +333,8 @@ FORMAL_TARGETS += formal-miter-m085
 # still holds its reset value then, and the only input that the clear
 # ignores is dp_take, which the back end's flop holds at zero until that
 # edge. The miter proves every output, macro pin and flop of both copies
-# equal by induction over one step, in about three minutes with bitwuzla.
-# The register-file macros are removed and both copies read the same free
+# equal by induction over one step, in about 35 s with bitwuzla. The
+# register-file macros are removed and both copies read the same free
 # data.
 FORMAL_MITER_M104_SRC := formal/eqy/sbt_enc_data_m104_miter.sv rtl/encoder/sbt_dq.v rtl/encoder/sbt_dcmp.v \
   rtl/encoder/sbt_trim.v rtl/lib/sbt_ram_rf.v rtl/lib/sim/fakeregfile_64x64.v
@@ -342,3 +342,53 @@ FORMAL_MITER_M104_SRC := formal/eqy/sbt_enc_data_m104_miter.sv rtl/encoder/sbt_d
 $(eval $(call miter_proof,m104,M104,formal/eqy/sbt_enc_data_m104.sby,$(FORMAL_MITER_M104_SRC),rtl/encoder/sbt_enc_data.v,sbt_enc_data))
 
 FORMAL_TARGETS += formal-miter-m104
+
+# ITEM STAGE
+# M116 and M118 reset valid or traced bits of the front end's item stage to
+# ones. Each miter holds two copies of the front end, the gate's with the
+# mutated item stage, on shared inputs from one reset. Every flop is
+# asserted equal, apart from the few that carry the ones, which match again
+# by the third core edge and whose readers are shown to ignore them before
+# then. The flop list is taken from the elaborated front end before the
+# proof runs. The arguments are the row in lower case, the row and the flops
+# compared under their own condition.
+FORMAL_MITER_ITEMS_RTL := rtl/encoder/sbt_frontend.v rtl/encoder/sbt_ingress.v rtl/encoder/sbt_filter.v \
+  rtl/encoder/sbt_sync.v rtl/encoder/sbt_sync_count.v rtl/encoder/sbt_ras.v rtl/encoder/sbt_bmap.v \
+  rtl/encoder/sbt_items.v
+FORMAL_MITER_ITEMS_SRC := formal/eqy/sbt_items_m116_m118_miter.sv formal/eqy/sbt_items_m116_m118_pairs.py
+
+define items_miter_proof
+.PHONY: formal-miter-$(1)
+
+formal-miter-$(1): formal/eqy/sbt_items_$(1).sby $(FORMAL_MITER_ITEMS_SRC) $(FORMAL_MITER_ITEMS_RTL) \
+  $(FORMAL_EQY_COMMON)
+	@rm -rf $(FORMAL_EQY_DIR)/miter-$(1)
+	@mkdir -p $(FORMAL_EQY_DIR)/miter-$(1)/gold $(FORMAL_EQY_DIR)/miter-$(1)/gate
+	@cp $(FORMAL_MITER_ITEMS_RTL) $(FORMAL_EQY_DIR)/miter-$(1)/gold/
+	@$(PYTHON) scripts/mutants.py apply --id $(2) --out $(FORMAL_EQY_DIR)/miter-$(1)/gate > /dev/null
+	@sed 's/^module sbt_items (/module sbt_items_gate (/' $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_items.v \
+	  > $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_items_gate.v
+	@sed -e 's/^module sbt_frontend (/module sbt_frontend_gate (/' \
+	  -e 's/^  sbt_items u_items (/  sbt_items_gate u_items (/' \
+	  rtl/encoder/sbt_frontend.v > $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_frontend_gate.v
+	@grep -q '^module sbt_items_gate (' $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_items_gate.v \
+	  && grep -q '^  sbt_items_gate u_items (' $(FORMAL_EQY_DIR)/miter-$(1)/gate/sbt_frontend_gate.v \
+	  || { echo "formal-miter-$(1): FAIL, the gate modules were not renamed"; exit 1; }
+	@cp -r rtl/include $(FORMAL_EQY_DIR)/miter-$(1)/include
+	@cp formal/eqy/sbt_items_$(1).sby formal/eqy/sbt_items_m116_m118_miter.sv $(FORMAL_EQY_DIR)/miter-$(1)/
+	@$(PYTHON) formal/eqy/sbt_items_m116_m118_pairs.py --rtl $(FORMAL_EQY_DIR)/miter-$(1)/gold \
+	  --include $(FORMAL_EQY_DIR)/miter-$(1)/include --out $(FORMAL_EQY_DIR)/miter-$(1)/sbt_items_m116_m118_pairs.svh \
+	  --own $(3) > $(FORMAL_EQY_DIR)/miter-$(1)/pairs.log 2>&1 \
+	  || { echo "formal-miter-$(1): FAIL, no flop list"; cat $(FORMAL_EQY_DIR)/miter-$(1)/pairs.log; exit 1; }
+	@start=$$$$(date +%s); \
+	cd $(FORMAL_EQY_DIR)/miter-$(1) && sby -j 1 -f sbt_items_$(1).sby > sby.log 2>&1; status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal-miter-$(1): $$$$result in $$$$(( $$$$(date +%s) - start )) s"; \
+	if [ $$$$status -ne 0 ]; then grep -E 'failed assertion|summary|DONE' sby.log | tail -8; fi; \
+	exit $$$$status
+endef
+
+$(eval $(call items_miter_proof,m116,M116,u_items.sbt_itm_valid_s3 u_items.sbt_itm_valid_s4))
+$(eval $(call items_miter_proof,m118,M118,u_items.sbt_itm_traced_s5 u_items.sbt_itm_traced_s6 u_items.sbt_itm_lane_items_s7 u_items.sbt_itm_dq_data_s7 dq_data))
+
+FORMAL_TARGETS += formal-miter-m116 formal-miter-m118
