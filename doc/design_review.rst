@@ -466,3 +466,55 @@ which netlists count as routed was read against the layout targets.
      - A netlist counts as routed only when its stamp names the tree's hash and a finished run and the unit's sign-off report, newer than the stamp, says the checks passed.
      - make gls, whose build names each netlist's kind and the reason a routed netlist is stale
      - met. Without the report, the routed back end was taken as stale with the reason given
+
+Review of the load/store address trace
+--------------------------------------
+
+The section "Load/store address trace" of the architecture was read
+against the requirements, the rest of the architecture and the packet
+format before its RTL was written. Three of the five faults came from one
+cause: the data path learned of a barrier only when the barrier ended an
+interval that held items.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 7 27 16 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - R34
+     - In drop mode the OVF closes the interval of the last admitted loads, and the next group opens with the overflow SYNC and loads c and d. The interval between OVF and SYNC is empty and sent no close marker, so the former could write the DADDRs of c and d after the OVF and before the SYNC, where a decoder drops them with the gap and one that starts at that entry point never sees them. A filter STOP then start SYNC, or a disable and enable under back-pressure, fail the same way.
+     - high
+     - While the data mode is on, every barrier is counted in the data queue (in the item entries, or one count entry for a group with barriers and no item). The compressor writes one token a barrier, and the former writes barrier k only after token k and takes nothing past token k before writing it.
+     - dt_overflow and dt_cmp_range at the top level, the barrier-only and late-token cases of unit-former, and formal-former, which includes empty intervals
+     - met. dt_overflow and dt_cmp_range match the model byte for byte and decode every hart, unit-former passes, and formal-former proves the take rule unbounded and the stream intervals to depth 10
+   * - R35
+     - Close markers as entries of their own let one group need more entries than its four banks take in a cycle. Three loads, an ecall's trap record and a handler store make five, and up to eight with four barriers. The depth and the stall threshold counted four a group, and the periodic sync, placed after admission, wrote its close with no credit.
+     - high
+     - Barriers are counts inside the entries, so a group writes at most four entries, one a bank. One credit is held back for the periodic sync, and the data queue's stall threshold counts four entries a group plus that credit.
+     - dt_stall_trap (a trap record and four memory records in every group, stall mode, FIFO held full) and the stall case of unit-frontend
+     - met. dt_stall_trap drops nothing while STALL_LIMIT holds and matches the model, and the stall case of unit-frontend passes
+   * - R36
+     - The table and the previous-item reference were cleared only at syncs. With a range filter around f, load a is sent at f's first call, the STOP at its exit cleared nothing, and the start SYNC of the next call ended an empty interval, so load b was sent as a delta against a while the decoder, cleared at the SYNC, added it to 0.
+     - high
+     - Every barrier clears the table and the reference, in the encoder and in the decoder.
+     - dt_cmp_range (an include range around a function called twice with loads inside, table 0 and 16) and the barrier clear tests of the model
+     - met. dt_cmp_range decodes every data address at table sizes 0 and 16
+   * - R37
+     - The former took data packets only beside the instruction packets of a main entry, and a group that sends nothing on the instruction side writes none. A list walk closed by a direct jump sends only data packets, so the output queue and then the data queue filled, and the overflow marker waited for a data credit that never returned, which also blocked FLUSH and IDLE. A data word could also reach the FIFO while the registered back-end idle still gated the store.
+     - high
+     - The former takes data packets whenever it has room, with or without a main entry, and the back end's idle falls on a data-queue write and stays low while the data unit holds anything.
+     - dt_flush_loop (a loop closed by a direct jump with a load in it, then FLUSH and IDLE), the data-only stream of unit-former and the FIFO store assertion
+     - met. In dt_flush_loop IDLE rises after FLUSH, every hart's stream equals the model and decodes against the commit log, and the FIFO store assertion holds
+   * - R38
+     - Data packets did not count toward SYNC_PER. A pointer chase closed by a conditional branch, with BMAP 32 and SYNC_PER 4,096, sends a 4-byte DADDR an iteration and one MAP every 32 iterations, so an entry point came only every 512 KB and a 64 KB buffer usually held none for that hart.
+     - medium
+     - Each traced item counts as one packet in the periodic sync count, exact at admission.
+     - dt_wrap_chase (the pointer chase in the wrapped on-chip buffer, decoded from an entry point)
+     - met. dt_wrap_chase decodes every hart from an entry point of the wrapped buffer
+
+Nothing in the requirements was eased by this review.

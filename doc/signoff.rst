@@ -320,9 +320,9 @@ clk_fabric) as a margin for layout.
      - +66.9 ps
      - +24.0 ps
    * - ``make synth-encoder``, flattened
-     - 77,198
-     - +262.2 ps
-     - +477.6 ps
+     - 138,546
+     - +256.7 ps
+     - +490.2 ps
      - +64.5 ps
      - +13.5 ps
    * - ``make synth-units``, front end
@@ -368,40 +368,61 @@ the 1,000 ps gray bound. Without the gray ports the worst clk_fabric path
 keeps +1,064.6 ps. The fabric's worst hold path runs from the funnel's
 segment data into the buffer RAM, +8.8 ps at BC.
 
-``make synth-encoder`` and ``make synth-units`` were also rerun on the
-present tree. The unit sizes below are unchanged, and ``make
-synth-encoder`` still fails on the return stack's budget (known issues).
-
-The encoder's units below are ASAP7 cells from ``make synth-encoder``,
-which maps the encoder once with every unit kept as a module of its own
-and counts each unit's own logic. No optimization crosses a kept
-boundary, so this netlist is larger than the flattened one. The budgets
-are the project's per-unit cell budgets. The previous column is the
-figure before the back end's wide enables were moved onto flops and the
-former's byte count was rebuilt for timing.
+The encoder's units below are ASAP7 cells from ``make synth-encoder`` on
+the present tree, which maps the encoder once with every unit kept as a
+module of its own and counts each unit's own logic. No optimization
+crosses a kept boundary, so this netlist is larger than the flattened one.
+The budgets are the project's per-unit cell budgets, and the data path's
+budget of 30,000 covers the data unit. The release 1.0 column is the same
+run on the tree before the data trace.
 
 ==================================  ===========  ===========  ========
-unit                                ASAP7 cells  previous     budget
+unit                                ASAP7 cells  release 1.0  budget
 ==================================  ===========  ===========  ========
-front-end unit wrapper              997          994          30,000
-ingress                             2,794        2,817        30,000
-filter and comparators              9,251        9,071        30,000
-sync control (sbt_sync)             7,576        7,592        30,000
-sync counters (sbt_sync_count)      3,961        3,937        30,000
-return stack                        15,343       15,315       15,000
-bitmap merger                       1,060        1,061        30,000
-main and barrier queues             7,921        8,221        15,000
-back-end control                    5,622        5,656        30,000
-address compressor                  5,919        5,930        30,000
-jump-target cache                   9,410        9,608        30,000
-packet former                       8,487        8,660        25,000
-byte packer                         3,188        3,204        30,000
-whole encoder, units kept           81,536       82,073       120,000
+front-end unit wrapper              1,304        997          30,000
+ingress                             2,964        2,794        30,000
+memory records (sbt_items)          3,258        none         30,000
+filter and comparators              9,191        9,251        30,000
+sync control (sbt_sync)             7,564        7,576        30,000
+sync counters (sbt_sync_count)      4,148        3,961        30,000
+return stack                        15,191       15,343       15,000
+bitmap merger                       1,064        1,060        30,000
+main and barrier queues             7,930        7,921        15,000
+back-end control                    5,815        5,622        30,000
+address compressor                  5,937        5,919        30,000
+jump-target cache                   9,197        9,410        30,000
+packet former                       11,182       8,487        25,000
+byte packer                         3,018        3,188        30,000
+back-end unit and encoder wrapper   9,406        1,007        30,000
+data queue (sbt_dq)                 8,282        none         30,000
+data compressor (sbt_dcmp)          37,886       none         30,000
+data unit whole (sbt_enc_data)      46,213       none         30,000
+whole encoder, units kept           143,382      81,536       120,000
 ==================================  ===========  ===========  ========
 
-The queues' figure leaves out their 16 ``fakeregfile_64x64`` macros (4
-for the main queue, 12 for the barrier queue). ``make synth-encoder``
-exits non-zero because the return stack is over its budget.
+The queues' figures leave out their macros (16 ``fakeregfile_64x64`` for
+the main and barrier queues, 8 for the data queue). The back-end unit's
+own logic is mostly the data packet output queue, 16 entries of 77 bits
+in flops, and its release 1.0 figure is the whole encoder less the units
+listed. ``make synth-encoder`` exits non-zero because the return stack,
+the data compressor, the data unit and the whole encoder are over their
+budgets (known issues).
+
+The data unit took two attempts. The first build mapped to 48,758 cells
+(data compressor 40,387) and the whole encoder to 151,573, with the
+back-end unit's own logic at 15,186. The second registered only the
+fields that later stages read, cut the read-set buffer from 8 sets to 6,
+placed output entries with a running count, gave each table entry one
+write select and banked the output queue by entry number. It saves
+8,191 cells in all, and the data unit is still 16,213 cells over its
+budget. Most of what remains is the stride table of 16 last addresses and
+strides in flops with four write lanes and four reference reads, and
+about 4,400 flops of pipeline and buffer that four items a cycle need.
+In the flattened encoder (``make synth-encoder``, 138,546 instances) the
+worst clk_core path keeps +256.7 ps at WC, from the packet counter's group
+flag into the return stack's bank write. The first build's worst path,
+from ``fabric_reset`` into the data compressor's clear at +203.8 ps, was
+fixed by clearing the data unit from a registered copy of the reset.
 
 Gate-level simulation
 ---------------------
