@@ -1026,8 +1026,10 @@ and back-to-back barriers included), random ``dp_take`` back-pressure and a
 fabric reset in mid-traffic followed by a push in the first cycle after
 it. Directed cases cover four accesses of one instruction in one read, a
 strided loop with a barrier between two accesses, back-to-back reads on
-one entry, strides at +32767, -32768, +32768 and -32769, and Sv39
-addresses in the upper half. The checker ``sbt_data_sva`` is bound to the
+one entry, strides at +32767, -32768, +32768 and -32769, Sv39 addresses
+in the upper half, and a stalled back end that returns no credit while 24
+misses go through, after which the compressor must have stopped with
+fewer than four credits free. The checker ``sbt_data_sva`` is bound to the
 unit and checks push and take counts, queue fill, output credits, tokens
 against counted barriers, and quiet outputs after a fabric reset.
 
