@@ -221,6 +221,8 @@ module sbt_former_interval_sva #(
 endmodule
 
 // The checker reads the former's own events, so it is bound at the former.
+// With data trace off no barrier waits for a token, so its barriers are
+// not counted.
 bind sbt_former sbt_former_interval_sva u_interval_sva (
     .clk_core(clk_core),
     .rst_core_n(rst_core_n),
@@ -230,8 +232,8 @@ bind sbt_former sbt_former_interval_sva u_interval_sva (
     .dp_take(dp_take),
     .beat_ready(beat_ready),
     .former_idle(former_idle),
-    .barrier_done(sbt_former_bar_done),
-    .barrier_send(sbt_former_push && ((sbt_former_pick[0][SBT_BE_CAND_BAR] &&
+    .barrier_done(sbt_former_data_on && sbt_former_bar_done),
+    .barrier_send(sbt_former_data_on && sbt_former_push && ((sbt_former_pick[0][SBT_BE_CAND_BAR] &&
         sbt_former_slice_q == 2'd0) || (sbt_former_fit1 && sbt_former_pick[1][SBT_BE_CAND_BAR]) ||
         (sbt_former_fit2 && sbt_former_pick[2][SBT_BE_CAND_BAR]))),
     .pass_send(sbt_former_push),

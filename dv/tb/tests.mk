@@ -232,7 +232,8 @@ TB_COMMON := dv/tb/common/sbt_tb_retire_if.sv dv/tb/common/sbt_tb_apb_if.sv dv/t
   dv/tb/common/sbt_tb_ingress_monitor.sv dv/tb/common/sbt_tb_ingress_bind.sv \
   dv/tb/common/sbt_tb_watchdog.sv dv/tb/common/sbt_tb_timebase_check.sv
 # The checkers of dv/sva are bound in every build, so assertions are on.
-TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_queue_sva.sv dv/sva/sbt_backend_sva.sv
+TB_SVA_enc := dv/sva/sbt_frontend_sva.sv dv/sva/sbt_queue_sva.sv dv/sva/sbt_backend_sva.sv \
+  dv/sva/sbt_data_sva.sv dv/sva/sbt_former_interval_sva.sv
 TB_SVA_top := $(TB_SVA_enc) dv/sva/sbt_fabric_sva.sv dv/sva/sbt_axi_sva.sv dv/sva/sbt_range_cover_sva.sv
 TB_SOURCES_enc := $(TB_COMMON) $(TB_SVA_enc) dv/tb/enc/sbt_tb_enc_fifo.sv dv/tb/enc/tb_enc.sv
 TB_SOURCES_top := $(TB_COMMON) $(TB_SVA_top) dv/tb/common/sbt_tb_timebase.sv dv/tb/common/sbt_tb_axi_slave.sv \

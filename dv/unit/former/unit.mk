@@ -4,7 +4,7 @@ JOBS ?= 2
 
 UNIT_FORMER_DIR := $(BUILD_DIR)/unit/former
 UNIT_FORMER_SEEDS := 1 2 3
-UNIT_FORMER_SRC := dv/unit/former/tb_sbt_former.sv rtl/encoder/sbt_former.v
+UNIT_FORMER_SRC := dv/unit/former/tb_sbt_former.sv dv/sva/sbt_former_interval_sva.sv rtl/encoder/sbt_former.v
 
 .PHONY: unit-former
 
