@@ -308,15 +308,15 @@ clk_fabric) as a margin for layout.
      - hold WC
      - hold BC
    * - ``make synth``, clk_core
-     - 698,395
-     - +262.2 ps
+     - 1,189,719
+     - +256.7 ps
      - +385.9 ps
      - +64.5 ps
      - +13.5 ps
    * - ``make synth``, clk_fabric
      -
-     - +990.9 ps
-     - +1,392.0 ps
+     - +862.4 ps
+     - +1,333.2 ps
      - +66.9 ps
      - +24.0 ps
    * - ``make synth-encoder``, flattened
@@ -326,23 +326,23 @@ clk_fabric) as a margin for layout.
      - +64.5 ps
      - +13.5 ps
    * - ``make synth-units``, front end
-     - 39,474
-     - +312.4 ps
-     - +454.0 ps
+     - 43,095
+     - +333.4 ps
+     - +462.1 ps
      - +64.5 ps
-     - +32.6 ps
+     - +30.8 ps
    * - ``make synth-units``, back end
-     - 40,064 and 16 macros
-     - +286.0 ps
+     - 52,375 and 16 macros
+     - +292.8 ps
      - +444.0 ps
      - +33.3 ps
      - +33.3 ps
    * - ``make synth-fabric``, clk_core
-     - 41,569 and 6 macros
+     - 41,472 and 6 macros
      - +274.6 ps
      - +438.0 ps
      - +64.5 ps
-     - +20.0 ps
+     - +23.7 ps
    * - ``make synth-fabric``, clk_fabric
      -
      - +370.0 ps
@@ -350,15 +350,18 @@ clk_fabric) as a margin for layout.
      - +66.9 ps
      - +8.8 ps
 
-``make synth`` and ``make synth-fabric`` were run on the present tree,
-with the FIFO's ``back_idle`` input. ``make synth`` maps the encoder once
-(77,198 instances in each of the eight) and has 80,811 instances in the
-rest and 152 macros. Outside the encoders the worst clk_core setup slack
-is +343.4 ps. The worst clk_core path is the former's beat step, from
-``sbt_former_next_q`` to ``sbt_former_remain_s5``. Every gray bus is
-within its bound, the closest being the timestamp port, which keeps 370.0
-ps of its 400 ps port bound (WC). The run took 8 minutes on two cores of
-a loaded machine, with a peak of 3.7 GB.
+Every run in the table was made on the present tree, with the data trace.
+``make synth`` maps the encoder once (138,546 instances in each of the
+eight) and has 81,351 instances in the rest and 216 macros. Outside the
+encoders the worst clk_core setup slack is +310.2 ps. The worst clk_core
+path is in the front end, from the packet counter's group flag to the
+return stack's bank write. Every gray bus is within its bound, the
+closest being the timestamp port, which keeps 370.0 ps of its 400 ps port
+bound (WC). Its synthesis took about 7 minutes and its check 5 minutes on
+two cores of a loaded machine, with a peak of 5.9 GB. ``make synth``
+exits non-zero only because each encoder is over its 120,000-cell budget.
+``make synth-units`` times the front end and the back-end unit alone, and
+the data unit has no target of its own yet.
 
 In ``make synth-fabric`` the worst path from the FIFO's write valid keeps
 +337.7 ps and the one from ``back_idle`` +553.5 ps. The worst clk_fabric
