@@ -363,8 +363,9 @@ exits non-zero only because each encoder is over its 120,000-cell budget.
 ``make synth-units`` times the front end and the back-end unit alone, and
 the data unit has no target of its own yet.
 
-In ``make synth-fabric`` the worst path from the FIFO's write valid keeps
-+337.7 ps and the one from ``back_idle`` +553.5 ps. The worst clk_fabric
+In release 1.0's ``make synth-fabric`` run the worst path from the
+FIFO's write valid kept +337.7 ps and the one from ``back_idle`` +553.5
+ps, and these two were not read again. The worst clk_fabric
 path is the overflow count gray bus from its port to its synchronizer
 flop, because the SDC bounds a gray port at 400 ps, the unit's share of
 the 1,000 ps gray bound. Without the gray ports the worst clk_fabric path
