@@ -521,6 +521,12 @@ Core resets before or during this window change none of it. No hart is
 enabled that early after a fabric reset, because the reset disables every
 hart.
 
+These bounds hold for a ``clk_fabric`` to ``clk_core`` frequency ratio
+from 0.4 to 2.5, the range of the proofs (see Clock crossings). The
+crossing steps a ring of six codes for each pulse, so below that range a
+run of pulses that steps the ring a multiple of six times between two
+``clk_fabric`` edges can set no bit.
+
 Overflow and stall
 ------------------
 

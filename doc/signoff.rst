@@ -536,7 +536,16 @@ blocks, so continuous assignments have no points of their own.
 * funnel order, layout, progress, flush, discard and session start by
   k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
-* the equivalence of 13 mutants, by eqy or by SymbiYosys miters of the
+* the former's interval rule (``make formal-former``) with data trace
+  on: token k is taken before barrier k is written and nothing past it is
+  taken before then, unbounded by PDR; every data byte is sent inside its
+  own interval, empty intervals included, bounded to depth 10; no data
+  packet is lost, duplicated or reordered, bounded to depth 12; and a
+  token that may be taken is taken within 12 packer-ready cycles,
+  bounded to depth 18. A cover reaches every barrier kind, an empty
+  interval and an aligned SYNC after data, and the same rules run as SVA
+  in the former's unit test and at the top level;
+* the equivalence of 16 mutants, by eqy or by SymbiYosys miters of the
   original and the mutated unit from one reset, as the table below gives;
 * the lag proof and the difference cover of the waived M094 (``make
   formal-miter-m094-lag``, ``make formal-miter-m094``) and the FIFO's
@@ -558,16 +567,22 @@ M075    miter    ``make formal-miter-m075``
 M085    miter    ``make formal-miter-m085-unit`` (timebase) and ``make formal-miter-m085`` (timebase and front end)
 M100    miter    ``make formal-miter-m100``
 M102    miter    ``make formal-miter-m102``
+M104    miter    ``make formal-miter-m104``
+M116    miter    ``make formal-miter-m116``
+M118    miter    ``make formal-miter-m118``
 ======  =======  ==============================================================
 
 ``make mutants`` runs every row of the mutant table
 (``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
-applied only to a copy of the RTL. The table has 91 rows (52 control, 39
-data). 77 are killed, 13 are proved equivalent (M004, M017, M040, M048,
-M053, M060, M066, M074, M075, M079, M085, M100, M102), 1 is waived (M094)
-and none survives, each with its reason in the table's note column.
-M074 and M075 change the back end's idle and clear flops only in the
-first cycle after a core reset, and M085 a timestamp of a cycle in which
+applied only to a copy of the RTL. The table has 118 rows (65 control,
+53 data). 101 are killed, 16 are proved equivalent (M004, M017, M040,
+M048, M053, M060, M066, M074, M075, M079, M085, M100, M102, M104, M116,
+M118), 1 is waived (M094) and none survives, each with its reason in the
+table's note column. The rows from M103 on were drawn on the lines that
+the data trace added or changed.
+M074, M075 and M104 change an idle or clear flop only in the first cycle
+after a core reset, M116 and M118 a front-end flop that nothing reads
+until the same reset has passed, and M085 a timestamp of a cycle in which
 no hart can trace. Their miters prove every output equal from one reset.
 The waived M094 differs only in a reset bridge that comes up one cycle
 later, within the restart bound, which no legal test can tell apart.

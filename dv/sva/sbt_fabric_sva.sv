@@ -558,6 +558,9 @@ endmodule
 // pulse on its bit since the far side's last reset that no earlier output
 // pulse has used, and a pulse that the source carries is followed by an
 // output pulse within DELIVERY fabric cycles unless the far side is reset.
+// That bound holds for clock ratios down to 0.4, so at most three core edges
+// a fabric cycle. A pulse carried in a longer fabric cycle, such as those of
+// the bench's slowed drop phases, is written off instead.
 module sbt_pulse_sync_sva #(
     parameter WIDTH = 1
 ) (
@@ -571,12 +574,16 @@ module sbt_pulse_sync_sva #(
 );
 
   localparam int DELIVERY = 5;
+  localparam int RANGE_SRC_EDGES = 3;
 
-  int steps  [WIDTH];  // source pulses, written on clk_src only
+  int steps[WIDTH];  // source pulses, written on clk_src only
   int carried[WIDTH];  // those with the source half up
-  int used   [WIDTH];  // pulses accounted for on the far side
+  int used[WIDTH];  // pulses accounted for on the far side
   int waiting[WIDTH];  // fabric cycles since an undelivered carried pulse, or -1
-  int seen   [WIDTH];  // carried count at the last far-side edge
+  int seen[WIDTH];  // carried count at the last far-side edge
+  int src_edges;  // clk_src edges, written on clk_src only
+  int src_seen;  // src_edges at the last far-side edge
+  logic slow_cycle;
 
   initial begin
     for (int b = 0; b < WIDTH; b++) begin
@@ -586,9 +593,12 @@ module sbt_pulse_sync_sva #(
       waiting[b] = -1;
       seen[b]    = 0;
     end
+    src_edges = 0;
+    src_seen  = 0;
   end
 
   always @(posedge clk_src) begin
+    src_edges <= src_edges + 1;
     for (int b = 0; b < WIDTH; b++) begin
       if (src_rst_n && pulse_src[b]) begin
         steps[b] <= steps[b] + 1;
@@ -598,7 +608,10 @@ module sbt_pulse_sync_sva #(
   end
 
   // A reset of the far side writes off every earlier pulse.
+  assign slow_cycle = src_edges - src_seen > RANGE_SRC_EDGES;
+
   always @(posedge clk_dst) begin
+    src_seen <= src_edges;
     for (int b = 0; b < WIDTH; b++) begin
       if (!rst_dst_n) begin
         used[b]    <= steps[b];
@@ -607,7 +620,7 @@ module sbt_pulse_sync_sva #(
       end else begin
         if (pulse_dst[b]) used[b] <= used[b] + 1;
         seen[b] <= carried[b];
-        if (pulse_dst[b]) waiting[b] <= -1;
+        if (pulse_dst[b] || slow_cycle) waiting[b] <= -1;
         else if (waiting[b] >= 0) waiting[b] <= waiting[b] + 1;
         else if (carried[b] != seen[b]) waiting[b] <= 0;
       end
