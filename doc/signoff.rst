@@ -511,9 +511,10 @@ Coverage, proofs and mutants
 ----------------------------
 
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
-list, with the cover points of the checkers. It reached lines 591 of 592
-(99.8%) and branches 543 of 548 (99.1%). Every one of the 45 cover points
-is reached, the 14 range points of the configuration sweep among them.
+list, with the cover points of the checkers. It reached lines 758 of 759
+(99.9%) and branches 701 of 706 (99.3%). Every one of the 58 cover points
+is reached, the 22 range points of the configuration sweep among them,
+which include each data mode and each table size.
 The packer's pad request against a carry above 24 bytes is reached by the
 packer bench, whose data is merged, so only the macro simulation models
 are waived. Verilator counts statements and branch arms of procedural
@@ -596,8 +597,8 @@ script wrote the last time it was run with its record option, which no
 make target passes, except that a row marked equivalent or waived keeps
 that status when its test passes. ``make mutants`` writes the outcomes of
 each run to a results file in the build folder and leaves the table as it
-is. CI runs every row and prints the counts by outcome (91 rows: 77
-killed, 13 equivalent, 1 waived, 0 survived), with the bench builds on
+is. CI runs every row and prints the counts by outcome (118 rows: 101
+killed, 16 equivalent, 1 waived, 0 survived), with the bench builds on
 a compiler cache so that a copy compiles only the files its fault
 changed. The proof targets run in ``make formal``.
 
@@ -710,10 +711,12 @@ mutant step takes their results as its unchanged runs.
 step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
-empty HOME, package installation included, and every step passed: the
-top-level and encoder runs, 460 model tests, every unit bench, the proofs
-and all 91 mutant rows. Neither run had the machine to itself, so both
-figures are upper bounds.
+empty HOME, package installation included, and every step passed. The
+8-core run is of the present tree with the data trace (90 top-level and
+encoder runs, 571 model tests, every unit bench, the proofs and all 118
+mutant rows) on an otherwise idle machine. The 2-core run is release
+1.0's (460 model tests and 91 mutant rows) beside ``make pnr`` and was
+not repeated with the data trace.
 
 .. list-table::
    :header-rows: 1
@@ -724,11 +727,11 @@ figures are upper bounds.
      - processor time
      - steps, wall and processor time
    * - 8
-     - 17.9 minutes
-     - 6,585 s
-     - formal 618 s and 1,864 s, test 791 s and 1,434 s, units 171 s and
-       358 s, mutants 876 s and 2,877 s, elab 13 s, lint 7 s, coverage
-       29 s. Two gate-level fabric runs shared the machine throughout.
+     - 21.2 minutes
+     - 9,422 s
+     - formal 593 s and 2,028 s, test 938 s and 2,473 s, units 204 s and
+       445 s, mutants 1,048 s and 4,410 s, elab 22 s, lint 16 s, coverage
+       21 s
    * - 2 (``taskset -c 0,1``)
      - 49.7 minutes
      - 5,812 s
@@ -736,6 +739,5 @@ figures are upper bounds.
        and 319 s, mutants 1,335 s and 2,612 s, elab 15 s, lint 9 s,
        coverage 18 s. ``make pnr`` was pinned to the other six cores.
 
-Both runs were made on this release's tree before its last changes to the
-documents. The 2-core run's tree also had the register table's earlier
-description of OVF_COUNT, which no build reads.
+The 8-core run was made on the present tree before its last changes to
+the documents.
