@@ -147,9 +147,8 @@ A trap record has ``rt_start`` set to the epc, ``rt_count`` and
 those of the handler. The instruction at the epc is not retired, so the
 record before the trap ends at the epc.
 
-When ``stall`` of a hart is high the core must stop presenting records
-within two ``clk_core`` cycles, and it may present records in those two
-cycles.
+The core may present records in the cycle in which ``stall`` rises and in
+the next cycle, and none later while ``stall`` stays high.
 
 Memory records
 --------------
@@ -211,8 +210,8 @@ in the count across a stop gives a correct count.
 The timestamp of a SYNC or TRAP is the converted count when its group passed
 the ingress. It is a count that ``time_gray`` held at one of the rising
 edges of ``clk_core`` from the 8th edge before the one at which the group
-was presented up to the edge at which the group was decided (see Ingress
-decision signals), and the timestamps of one hart never decrease. The
+was presented up to the third rising edge of ``clk_core`` after the one
+that sampled the group, and the timestamps of one hart never decrease. The
 window is counted in edges, so across a stop it can hold edges from both
 sides:
 
@@ -346,12 +345,15 @@ comparator registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first
 traced record starts with a SYNC of reason enable.
 
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
-the session. EN clears at once, and the SINK_AXI and WRAP bits of that
-write are ignored. Each enabled hart receives a stop marker, writes its
+the session. A write with FLUSH set never starts a session, whatever EN
+holds. EN clears at once, and the SINK_AXI and WRAP bits of that write are
+ignored. Each enabled hart receives a stop marker, writes its
 partial map, its jump count and a STOP (when it had an open trace) and
 pads its stream to a frame boundary. When every hart has drained, the
 funnel closes the open segment with filler frames and its index frame,
 and the sink completes every write. FLUSH then reads 0 and IDLE reads 1.
+A segment is open once its first frame is written, so a session that wrote
+no frame writes nothing.
 Clearing one HART_EN bit while EN stays set stops that hart in the same
 way, without closing the segment.
 
@@ -363,7 +365,7 @@ data queue, the items and open data map in the data compressor, and the
 data packets in its output queue. A hart whose core domain is in reset
 counts as drained.
 A flush of an enabled hart whose ``clk_core`` is stopped waits until the
-clock runs again.
+clock runs again, unless its core domain is in reset.
 
 Filters and comparators
 -----------------------
@@ -664,7 +666,8 @@ next session starts.
 An APB read of window address 0x10000 + x returns the 32-bit word at byte
 offset x of the buffer, little-endian. The window is read-only. A read
 takes the buffer port within 4 fabric cycles of its access phase, holding
-off one funnel write, and PREADY stays low until then. A read that meets a
+off one funnel write, and PREADY stays low until then. A window read
+completes by its fourth access cycle. A read that meets a
 funnel write to the same word returns either the old or the new word, so
 software reads the buffer after a flush.
 
@@ -721,7 +724,7 @@ A fabric-domain reset alone clears the registers (so every hart is
 disabled), the funnel, the sinks and both halves of every FIFO. The
 encoders discard their queues (the data queue and the compressor's output
 queue among them), maps, stride tables and carries, and hold ``stall``
-low.
+low. It clears a pending overflow reason and keeps a pending restart.
 While it lasts, and until the fabric domain has left reset, PREADY is low,
 so no APB transfer completes, and the AXI outputs are idle. The AXI port
 is assumed to be reset with its interconnect.
@@ -750,8 +753,8 @@ that case is left to the reset tests. These run at both ends of the range
 as well as at the nominal clocks, with ``clk_core`` at 500 MHz and
 ``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz for 2.5, and
 each holds the restart to the 32 core cycles above. An APB transfer whose
-setup phase falls while the fabric domain is leaving reset waits with
-PREADY low and then completes normally.
+setup phase falls while the fabric domain is in reset or leaving it waits
+with PREADY low and then completes normally.
 
 Clock crossings
 ---------------
@@ -883,8 +886,9 @@ two targets of a group on one entry     handled exactly as if one after the
                                         other, so the second can hit the entry
                                         the first inserted or miss on the entry
                                         it evicted
-flush during a drop                     the overflow marker and OVF come first,
-                                        then the stop marker and STOP
+flush during a drop                     the overflow marker and OVF come
+                                        first; the OVF has closed the trace,
+                                        so the stop marker only pads
 disable with bursts outstanding         every issued burst completes and its
                                         response is collected before FLUSH
                                         reads 0
@@ -892,7 +896,11 @@ configuration write while enabled       refused with PSLVERR, nothing changes
 out-of-range value                      refused with PSLVERR, nothing changes
 enable while not idle                   refused with PSLVERR, nothing changes
 HART_EN change while enabled            a set bit starts the hart with an
-                                        enable SYNC, a cleared bit stops it
+                                        enable SYNC, a cleared bit stops it;
+                                        every change reaches the encoder in
+                                        order, however short, because the
+                                        crossing waits for the encoder's
+                                        answer to the previous one
 start and stop on one block             the block is traced and the trace
                                         stops after it
 stop and start on consecutive blocks    trace goes on, with no STOP or SYNC
@@ -944,9 +952,11 @@ admitted or dropped, and a group presented while either is clear must be
 neither. Either outcome is legal in these windows:
 
 * from the APB transfer that changes the enable until 4 ``clk_fabric``
-  cycles and then 32 ``clk_core`` cycles after it,
+  cycles and then 32 ``clk_core`` cycles after it.
 * for an enable that follows a disable, also until 32 core cycles after
-  that disable's stop marker,
+  that disable's stop marker. The marker waits while the hart drops, so
+  this window has no fixed bound at the ports, and the hart's SYNC of
+  reason enable marks where the enable took effect.
 * the 32 core cycles after the core domain leaves reset, as under Resets.
 
 Every disable of an enabled hart must be followed by its stop marker,

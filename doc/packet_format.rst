@@ -196,6 +196,9 @@ the OVF and clears the pending overflow reason, so the next SYNC has
 reason start. A stop marker also clears a pending overflow reason, so the
 next session starts with reason enable.
 
+An OVF closes the trace, so until the next SYNC a trap record sends
+nothing, an untraced record sends no STOP and a further drop sends no OVF.
+
 Jump count
 ----------
 
@@ -227,7 +230,8 @@ record it writes:
 
 Sync points are blocks. A trap record never carries a SYNC, and a SYNC
 that falls due at a trap record is sent at the next traced block. A trap
-record sends nothing while tracing is off.
+record sends nothing while the trace is closed, that is before the SYNC
+that opens it and after a STOP or an OVF.
 
 When tracing ends at a record, the PMAP, JCOUNT and STOP come in place of
 step 1, and the record produces nothing else. An overflow marker and a
@@ -260,15 +264,16 @@ The decoder walks instructions from the sync address:
 Calls, returns and swaps follow the link-register hints of the RISC-V
 unprivileged specification (x1 and x5 are link registers). The return
 stack holds RAS entries, is circular, and a push onto a full stack
-overwrites the oldest entry. A depth of 0 disables it, and every return is
-then an uninferable transfer.
+overwrites the oldest entry. It counts its entries up to RAS, so after as
+many pops as it holds it is empty. A depth of 0 disables it, and every
+return is then an uninferable transfer.
 
 The jump-target cache holds JTC entries and serves indirect jumps and
 indirect calls, never returns or swaps. A JTC packet names the entry that
 holds the target. After an ADDR for an indirect jump or call, the target
 is written at the insert pointer, which then advances by one modulo JTC.
-The pointer and all entries are cleared at every SYNC and TRAP. With JTC
-of 0 every target is an ADDR.
+The pointer and all entries are cleared at every SYNC and TRAP, and a
+cleared entry never hits. With JTC of 0 every target is an ADDR.
 
 A barrier (SYNC, TRAP, STOP, OVF) has a point in the instruction flow: the
 sync address, the epc, or the STOP or OVF address. Before the barrier the
