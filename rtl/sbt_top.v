@@ -131,8 +131,7 @@ module sbt_top #(
   input wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
   input wire [SBT_FAB_AXI_ID_W-1:0] bid;
 
-  wire rst_core_sync_n;
-  wire rst_fabric_sync_n;
+  wire enc_reset_n;
   wire [SBT_TIME_W-1:0] time_count;
   wire [CFG_HART_W*NUM_HARTS-1:0] cfg_hart;
   wire [SBT_CFG_DATA_W*NUM_HARTS-1:0] cfg_data;
@@ -153,34 +152,13 @@ module sbt_top #(
   wire [NUM_HARTS-1:0] back_idle;
   wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
 
-  // RESETS
-  sbt_reset_sync u_core_reset (
-      .clk      (clk_core),
-      .rst_in_n (rst_core_n),
-      .rst_out_n(rst_core_sync_n)
-  );
-
-  sbt_reset_sync u_fabric_reset (
-      .clk      (clk_fabric),
-      .rst_in_n (rst_fabric_n),
-      .rst_out_n(rst_fabric_sync_n)
-  );
-
-  // TIMEBASE
-  sbt_timebase u_timebase (
-      .clk_core  (clk_core),
-      .rst_core_n(rst_core_sync_n),
-      .time_gray (time_gray),
-      .time_count(time_count)
-  );
-
   // ENCODERS
   genvar hart;
   generate
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
       sbt_encoder u_encoder (
           .clk_core(clk_core),
-          .rst_core_n(rst_core_sync_n),
+          .rst_core_n(enc_reset_n),
           .rt_valid(rt_valid[hart*SBT_LANES+:SBT_LANES]),
           .rt_start(rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
           .rt_count(rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
@@ -227,9 +205,12 @@ module sbt_top #(
       .BUF_BYTES(BUF_BYTES)
   ) u_fabric (
       .clk_core       (clk_core),
-      .rst_core_n     (rst_core_sync_n),
+      .rst_core_n     (rst_core_n),
       .clk_fabric     (clk_fabric),
-      .rst_fabric_n   (rst_fabric_sync_n),
+      .rst_fabric_n   (rst_fabric_n),
+      .enc_reset_n    (enc_reset_n),
+      .time_gray      (time_gray),
+      .time_count     (time_count),
       .hart_enable    (hart_enable),
       .fabric_reset   (fabric_in_reset),
       .fifo_free      (fifo_free),

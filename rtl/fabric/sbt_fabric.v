@@ -1,4 +1,4 @@
-// Fabric side: encoder FIFOs, funnel, sinks and registers.
+// Fabric side: resets, timebase, encoder FIFOs, funnel, sinks and registers.
 
 module sbt_fabric #(
     parameter NUM_HARTS = 8,
@@ -8,6 +8,9 @@ module sbt_fabric #(
     rst_core_n,
     clk_fabric,
     rst_fabric_n,
+    enc_reset_n,
+    time_gray,
+    time_count,
     hart_enable,
     fabric_reset,
     fifo_free,
@@ -67,11 +70,16 @@ module sbt_fabric #(
   localparam CMP_CTX_ALL_W = SBT_FAB_CMP_CTX_N * SBT_FAB_CMP_CTX_W;
   localparam WIN_ADDR_W = $clog2(BUF_BYTES);
 
-  // CLOCKS AND SYNCHRONIZED RESETS
+  // CLOCKS AND RESETS
   input wire clk_core;
   input wire rst_core_n;
   input wire clk_fabric;
   input wire rst_fabric_n;
+  output wire enc_reset_n;  // synchronized core reset
+
+  // TIMEBASE
+  input wire [SBT_TIME_W-1:0] time_gray;
+  output wire [SBT_TIME_W-1:0] time_count;
 
   // ENCODER SIDE OF THE FIFOS
   output wire [NUM_HARTS-1:0] hart_enable;
@@ -127,6 +135,8 @@ module sbt_fabric #(
   input wire [SBT_FAB_AXI_RESP_W-1:0] bresp;
   input wire [SBT_FAB_AXI_ID_W-1:0] bid;
 
+  wire                                     rst_core_sync_n;
+  wire                                     rst_fabric_sync_n;
   wire [                    NUM_HARTS-1:0] hart_enable_cmd;
   wire [                    NUM_HARTS-1:0] hart_done;
   wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count;
@@ -167,13 +177,36 @@ module sbt_fabric #(
   wire [           SBT_FAB_APB_DATA_W-1:0] win_data;
   wire [                    NUM_HARTS-1:0] trig_pulse;
 
+  // RESETS
+  sbt_reset_sync u_core_reset (
+      .clk      (clk_core),
+      .rst_in_n (rst_core_n),
+      .rst_out_n(rst_core_sync_n)
+  );
+
+  sbt_reset_sync u_fabric_reset (
+      .clk      (clk_fabric),
+      .rst_in_n (rst_fabric_n),
+      .rst_out_n(rst_fabric_sync_n)
+  );
+
+  assign enc_reset_n = rst_core_sync_n;
+
+  // TIMEBASE
+  sbt_timebase u_timebase (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_sync_n),
+      .time_gray (time_gray),
+      .time_count(time_count)
+  );
+
   // ENCODER FIFOS
   genvar hart;
   generate
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
       sbt_enc_fifo u_fifo (
           .clk_core      (clk_core),
-          .rst_core_n    (rst_core_n),
+          .rst_core_n    (rst_core_sync_n),
           .hart_enable   (hart_enable[hart]),
           .fabric_reset  (fabric_reset[hart]),
           .fifo_free     (fifo_free[hart*SBT_FAB_FREE_W+:SBT_FAB_FREE_W]),
@@ -184,7 +217,7 @@ module sbt_fabric #(
           .back_idle     (back_idle[hart]),
           .ovf_count_gray(ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W]),
           .clk_fabric    (clk_fabric),
-          .rst_fabric_n  (rst_fabric_n),
+          .rst_fabric_n  (rst_fabric_sync_n),
           .fifo_enable   (hart_enable_cmd[hart]),
           .fifo_done     (hart_done[hart]),
           .frame_valid   (frame_valid[hart]),
@@ -205,7 +238,7 @@ module sbt_fabric #(
       .NUM_HARTS(NUM_HARTS)
   ) u_funnel (
       .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_n),
+      .rst_fabric_n(rst_fabric_sync_n),
       .fun_start   (session_start),
       .fun_flush   (fun_flush),
       .fun_discard (fun_discard),
@@ -226,7 +259,7 @@ module sbt_fabric #(
       .BUF_BYTES(BUF_BYTES)
   ) u_sram_sink (
       .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_n),
+      .rst_fabric_n(rst_fabric_sync_n),
       .sink_start  (session_start),
       .sink_select (~session_axi),
       .sink_wrap   (session_wrap),
@@ -248,10 +281,10 @@ module sbt_fabric #(
       .WIDTH(NUM_HARTS)
   ) u_trigger_sync (
       .clk_src  (clk_core),
-      .rst_src_n(rst_core_n),
+      .rst_src_n(rst_core_sync_n),
       .pulse_src(trigger),
       .clk_dst  (clk_fabric),
-      .rst_dst_n(rst_fabric_n),
+      .rst_dst_n(rst_fabric_sync_n),
       .pulse_dst(trig_pulse)
   );
 
@@ -261,7 +294,7 @@ module sbt_fabric #(
       .BUF_BYTES(BUF_BYTES)
   ) u_regs (
       .clk_fabric     (clk_fabric),
-      .rst_fabric_n   (rst_fabric_n),
+      .rst_fabric_n   (rst_fabric_sync_n),
       .paddr          (paddr),
       .psel           (psel),
       .penable        (penable),
@@ -307,7 +340,7 @@ module sbt_fabric #(
   // SYSTEM MEMORY WRITER
   sbt_axi_writer u_axi_writer (
       .clk_fabric  (clk_fabric),
-      .rst_fabric_n(rst_fabric_n),
+      .rst_fabric_n(rst_fabric_sync_n),
       .sink_start  (session_start),
       .sink_select (session_axi),
       .sink_wrap   (session_wrap),
