@@ -69,7 +69,9 @@ def settings_of(args):
 def stimulus(args):
     fields = settings_of(args)
     generator = random.Random(args.seed)
-    records = model_records.read_retire(args.retire)
+    # Data trace stays off in the gate-level runs, so the benches present no
+    # memory records and the drive logs leave them out.
+    records = [record._replace(memory=()) for record in model_records.read_retire(args.retire)]
     limit = args.groups if args.groups > 0 else len(records)
     planned = regroup(records, generator, limit, args.bubble_percent, args.first_cycle)
     if args.groups > 0 and len(planned) < args.groups:

@@ -52,7 +52,14 @@ module tb_gls_encoder;
   wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
   reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;
 
+  // Data trace is off, so no memory record is presented.
   sbt_encoder dut (
+      .mr_valid({SBT_MEM_LANES{1'b0}}),
+      .mr_block({SBT_MEM_LANES * SBT_MEM_BLOCK_W{1'b0}}),
+      .mr_offset({SBT_MEM_LANES * SBT_MEM_OFFSET_W{1'b0}}),
+      .mr_store({SBT_MEM_LANES{1'b0}}),
+      .mr_addr({SBT_MEM_LANES * SBT_ADDR_W{1'b0}}),
+      .cfg_data({SBT_CFG_DATA_W{1'b0}}),
       .cfg_stall_limit({SBT_STALL_LIMIT_CYCLES_WIDTH{1'b1}}),
       .cfg_ovf_space(OVF_SPACE),
       .cfg_cmp_addr({SBT_FAB_CMP_ADDR_N * SBT_ADDR_W{1'b0}}),

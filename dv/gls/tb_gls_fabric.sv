@@ -63,6 +63,15 @@ module tb_gls_fabric;
   wire [HARTS*SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
   wire [HARTS-1:0] stall;
 
+  // MEMORY RECORDS
+  // HART_DCFG stays at its reset value, so data trace is off and no memory
+  // record is presented.
+  wire [HARTS*SBT_MEM_LANES-1:0] mr_valid = 0;
+  wire [HARTS*SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block = 0;
+  wire [HARTS*SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset = 0;
+  wire [HARTS*SBT_MEM_LANES-1:0] mr_store = 0;
+  wire [HARTS*SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr = 0;
+
   genvar hart;
   generate
     for (hart = 0; hart < HARTS; hart = hart + 1) begin : g_replay
