@@ -47,6 +47,7 @@ package tb_backend_pkg;
   logic [1:0] expect_va_code;
   logic [5:0] expect_bmap;
   logic [15:0] expect_sync_config;
+  logic [7:0] expect_data_config;
 
   function automatic logic [63:0] low_bytes(input logic [63:0] value, input int length);
     logic [63:0] mask = (length >= 8) ? '1 : ((64'd1 << (8 * length)) - 64'd1);
@@ -60,7 +61,8 @@ package tb_backend_pkg;
 
   // Hold a recorded pass against the next expected one
   function automatic void check_pass(input pass_t got, input logic [1:0] va_code,
-                                     input logic [5:0] bmap, input logic [15:0] sync_config);
+                                     input logic [5:0] bmap, input logic [15:0] sync_config,
+                                     input logic [7:0] data_config);
     pass_t want;
     string where;
     if (expect_q.size() == 0) begin
@@ -70,16 +72,19 @@ package tb_backend_pkg;
     want  = expect_q.pop_front();
     where = want.name;
     passes_checked++;
-    if (va_code !== expect_va_code || bmap !== expect_bmap || sync_config !== expect_sync_config) begin
+    if (va_code !== expect_va_code || bmap !== expect_bmap || sync_config !== expect_sync_config ||
+        data_config !== expect_data_config) begin
       fail($sformatf(
-           "%s: config va %0d bmap %0d sync %h, expected %0d %0d %h",
+           "%s: config va %0d bmap %0d sync %h data %h, expected %0d %0d %h %h",
            where,
            va_code,
            bmap,
            sync_config,
+           data_config,
            expect_va_code,
            expect_bmap,
-           expect_sync_config
+           expect_sync_config,
+           expect_data_config
            ));
     end
     if (got.first !== want.first || got.last !== want.last || got.flush !== want.flush ||

@@ -106,7 +106,7 @@ module sbt_former (
         got.op_length[k] = pass_op_length[k*4+:4];
         got.op_index[k]  = pass_op_index[k*4+:4];
       end
-      check_pass(got, cfg_va_code, cfg_bmap, cfg_sync_config);
+      check_pass(got, cfg_va_code, cfg_bmap, cfg_sync_config, cfg_data_config);
     end
   end
 

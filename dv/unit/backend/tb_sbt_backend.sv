@@ -11,7 +11,8 @@ module tb_sbt_backend;
 
   logic clk_core = 1'b0;
   logic rst_core_n = 1'b0;
-  logic [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart = '0;
+  logic [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart = SBT_RST_HART_CFG[SBT_HART_CFG_STALL_EN_LSB:0];
+  logic [SBT_CFG_DATA_W-1:0] cfg_data = SBT_RST_HART_DCFG[SBT_CFG_DATA_W-1:0];
   logic hart_enable = 1'b0;
   logic fabric_reset = 1'b0;
   logic evq_valid = 1'b0;
@@ -31,7 +32,7 @@ module tb_sbt_backend;
       .clk_core(clk_core),
       .rst_core_n(rst_core_n),
       .cfg_hart(cfg_hart),
-      .cfg_data(7'd0),
+      .cfg_data(cfg_data),
       .hart_enable(hart_enable),
       .fabric_reset(fabric_reset),
       .evq_valid(evq_valid),
@@ -388,23 +389,57 @@ module tb_sbt_backend;
     endcase
   endfunction
 
-  // The back end samples the configuration as the enable rises.
-  task automatic configure(input int bits, input int bmap, input int jtc, input int ras);
-    hart_enable = 1'b0;
-    repeat (2) @(negedge clk_core);
+  // Register values and the configuration the passes must carry
+  function automatic void set_config(input int bits, input int bmap, input int jtc, input int ras,
+                                     input int mode = 0, input int table_size = 0);
     cfg_hart = '0;
     cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH] = 7'(bits);
     cfg_hart[SBT_HART_CFG_BMAP_LSB+:SBT_HART_CFG_BMAP_WIDTH] = 6'(bmap);
     cfg_hart[SBT_HART_CFG_JTC_LSB+:SBT_HART_CFG_JTC_WIDTH] = 5'(jtc);
     cfg_hart[SBT_HART_CFG_RAS_LSB+:SBT_HART_CFG_RAS_WIDTH] = 6'(ras);
     cfg_hart[SBT_HART_CFG_PRIV_LSB+:SBT_HART_CFG_PRIV_WIDTH] = 4'hf;
-    hart_enable = 1'b1;
+    cfg_data = '0;
+    cfg_data[SBT_CFG_DMODE_LSB+:SBT_CFG_DMODE_W] = 2'(mode);
+    cfg_data[SBT_CFG_DTABLE_LSB+:SBT_CFG_DTABLE_W] = 5'(table_size);
     va = bits;
     cache_size = jtc;
     expect_va_code = va_code(bits);
     expect_bmap = 6'(bmap);
-    expect_sync_config = {1'b0, 6'(ras), jtc_code(jtc), 5'(bmap - 1), va_code(bits)};
+    expect_sync_config = {mode != 0, 6'(ras), jtc_code(jtc), 5'(bmap - 1), va_code(bits)};
+    expect_data_config = {4'h0, jtc_code(table_size), 2'(mode)};
+  endfunction
+
+  // The back end samples the configuration as the enable rises.
+  task automatic configure(input int bits, input int bmap, input int jtc, input int ras,
+                           input int mode = 0, input int table_size = 0);
+    hart_enable = 1'b0;
     repeat (2) @(negedge clk_core);
+    set_config(bits, bmap, jtc, ras, mode, table_size);
+    hart_enable = 1'b1;
+    repeat (2) @(negedge clk_core);
+  endtask
+
+  // What the register file resets to
+  task automatic reset_registers();
+    cfg_hart = SBT_RST_HART_CFG[SBT_HART_CFG_STALL_EN_LSB:0];
+    cfg_data = SBT_RST_HART_DCFG[SBT_CFG_DATA_W-1:0];
+  endtask
+
+  // The configuration that the back end holds out of reset
+  task automatic check_reset_config(input string name);
+    if (dut.u_former.cfg_va_code !== SBT_VA_64 || dut.u_former.cfg_bmap !== 6'd32 ||
+        dut.u_former.cfg_sync_config !== {1'b0, 6'd0, 2'd0, 5'd31, SBT_VA_64} ||
+        dut.u_former.cfg_data_config !== 8'h00 || dut.u_jtc.cfg_jtc_code !== 2'd0 ||
+        dut.u_addr.cfg_va_code !== SBT_VA_64)
+      fail($sformatf(
+           "%s: configuration va %0d bmap %0d sync %h data %h jtc %0d out of reset",
+           name,
+           dut.u_former.cfg_va_code,
+           dut.u_former.cfg_bmap,
+           dut.u_former.cfg_sync_config,
+           dut.u_former.cfg_data_config,
+           dut.u_jtc.cfg_jtc_code
+           ));
   endtask
 
   task automatic clear_back_end();
@@ -798,6 +833,76 @@ module tb_sbt_backend;
     foreach (pool[i]) pool[i] = canonical({$urandom, $urandom}, va);
   endfunction
 
+  // SESSION CONFIGURATION
+  // The register file resets at once under a busy session, some cycles
+  // before the enable falls, and the drain after the fall still belongs to
+  // the session.
+  task automatic held_config_case();
+    configure(57, 7, 8, 12, 3, 16);
+    scatter_addresses();
+    ready_percent = 50;
+    random_run("held", 60);
+    if (be_idle) fail("held: the back end was idle when the registers reset");
+    reset_registers();
+    random_run("held, registers reset", 300);
+    hart_enable = 1'b0;
+    random_run("held, drain", 100);
+    drain("held");
+  endtask
+
+  // The first entry of a session is presented in the cycle the enable rises.
+  task automatic first_entry_case();
+    entry_t   entry;
+    payload_t payloads[$];
+    hart_enable = 1'b0;
+    repeat (2) @(negedge clk_core);
+    set_config(39, 3, 4, 5, 1, 8);
+    scatter_addresses();
+    entry = empty_entry();
+    entry.barrier[0] = SBT_BAR_SYNC;
+    add_target(entry, 1, 1'b0, SBT_TGT_INDIRECT, near_address());
+    payloads = '{new_payload(near_address(), SBT_REASON_ENABLE)};
+    @(posedge clk_core);
+    send(entry, payloads, "first entry");
+    @(negedge clk_core);
+    hart_enable = 1'b1;
+    random_run("first entry", 100);
+    drain("first entry");
+  endtask
+
+  // A core reset in mid-traffic with the enable held high, and the restart
+  // entry presented in the first cycle after it. The registers take other
+  // values during the reset, which shows that the copy is taken again at
+  // the restart rather than kept.
+  task automatic restart_case();
+    entry_t   entry;
+    payload_t payloads[$];
+    configure(48, 12, 16, 30, 2, 4);
+    scatter_addresses();
+    ready_percent = 60;
+    random_run("before core reset", 40);
+    @(negedge clk_core);
+    rst_core_n = 1'b0;
+    evq_model.delete();
+    bq_model.delete();
+    expect_q.delete();
+    model_ref = '0;
+    cache_clear();
+    @(negedge clk_core);
+    check_reset_config("core reset");
+    set_config(64, 17, 8, 0, 3, 16);
+    scatter_addresses();
+    entry = empty_entry();
+    entry.barrier[0] = SBT_BAR_SYNC;
+    add_target(entry, 2, 1'b0, SBT_TGT_INDIRECT, near_address());
+    payloads = '{new_payload(near_address(), SBT_REASON_RESTART)};
+    send(entry, payloads, "restart");
+    @(negedge clk_core);
+    rst_core_n = 1'b1;
+    random_run("after core reset", 200);
+    drain("after core reset");
+  endtask
+
   // SEQUENCE
   int unsigned seed;
   bit skid_only;
@@ -814,6 +919,7 @@ module tb_sbt_backend;
     repeat (3) @(negedge clk_core);
     rst_core_n = 1'b1;
     @(negedge clk_core);
+    check_reset_config("power-on");
 
     // +skid_only runs the skid cases alone, and +skid_case=n only the n-th,
     // to show what each one catches.
@@ -873,6 +979,12 @@ module tb_sbt_backend;
       clear_back_end();
       random_run("after clear", 300);
       drain("after clear");
+
+      // Configuration held for the session
+      evq_gap_percent = 0;
+      held_config_case();
+      first_entry_case();
+      restart_case();
 
       if (pass_count_seen[3] == 0 || pass_count_seen[4] == 0)
         fail("no entry of three or four passes");

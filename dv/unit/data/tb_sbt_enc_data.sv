@@ -302,17 +302,35 @@ module tb_sbt_enc_data;
   end
 
   // CONFIGURATION
-  task automatic configure(input int va_bits, input int size);
-    repeat (4) @(negedge clk_core);
-    hart_enable = 0;
-    @(negedge clk_core);
+  task automatic set_config(input int va_bits, input int size);
     va = va_bits;
     table_size = size;
     cfg_hart = '0;
     cfg_hart[6:0] = 7'(va_bits);
     cfg_data = {5'(size), 2'($urandom_range(3, 1))};
+  endtask
+
+  task automatic configure(input int va_bits, input int size);
+    repeat (4) @(negedge clk_core);
+    hart_enable = 0;
+    @(negedge clk_core);
+    set_config(va_bits, size);
     hart_enable = 1;
     @(negedge clk_core);
+  endtask
+
+  // HART_CFG and HART_DCFG as the register file resets them
+  task automatic reset_registers();
+    cfg_hart = 29'h0f00_1040;
+    cfg_data = '0;
+  endtask
+
+  task automatic check_reset_config(input string name);
+    if (dut.sbt_ed_va_code !== 2'd3 || dut.sbt_ed_table_code !== 2'd0) begin
+      $display("FAIL %s: va code %0d table code %0d out of reset", name, dut.sbt_ed_va_code,
+               dut.sbt_ed_table_code);
+      errors++;
+    end
   endtask
 
   // Every interval is closed by a barrier, as a disable or flush closes it.
@@ -472,6 +490,69 @@ module tb_sbt_enc_data;
     drain_percent = saved;
   endtask
 
+  // SESSION CONFIGURATION
+  // The register file resets at once under a busy session, some cycles
+  // before the enable falls, and the drain after the fall still belongs to
+  // the session.
+  task automatic held_config_case();
+    configure(57, 8);
+    drain_percent = 50;
+    random_traffic(40);
+    if (data_idle) begin
+      $display("FAIL held: the unit was idle when the registers reset");
+      errors++;
+    end
+    reset_registers();
+    random_traffic(100);
+    hart_enable = 0;
+    random_traffic(40);
+    wait_idle();
+  endtask
+
+  // The first group of a session is pushed in the cycle the enable rises.
+  task automatic first_group_case();
+    entry_t group[$];
+    hart_enable = 0;
+    repeat (2) @(negedge clk_core);
+    set_config(39, 4);
+    group = {};
+    for (int k = 0; k < 4; k++) group.push_back(item(64'hffff_ffc0_0000_1000 + 64'(k * 8), 4'(k)));
+    hart_enable = 1;
+    push_group(group);
+    random_traffic(60);
+    wait_idle();
+  endtask
+
+  // A core reset in mid-traffic with the enable held high, and a push in
+  // the first cycle after it. The registers take other values during the
+  // reset, which shows that the copy is taken again at the restart rather
+  // than kept.
+  task automatic restart_case();
+    entry_t group[$];
+    configure(48, 16);
+    drain_percent = 60;
+    random_traffic(40);
+    rst_core_n = 0;
+    dq_push = '0;
+    expect_q.delete();
+    queued = 0;
+    credits = DQ_DEPTH;
+    idle_push_cycle = -1;
+    ref_clear();
+    ref_map   = '0;
+    ref_count = 0;
+    @(negedge clk_core);
+    check_reset_config("core reset");
+    set_config(64, 8);
+    @(negedge clk_core);
+    rst_core_n = 1;
+    group = {};
+    for (int k = 0; k < 3; k++) group.push_back(item(wide_random(), 4'(k + 5)));
+    push_group(group);
+    random_traffic(80);
+    wait_idle();
+  endtask
+
   initial begin
     int seed;
     static int va_list[4] = '{39, 48, 57, 64};
@@ -497,6 +578,7 @@ module tb_sbt_enc_data;
     ref_map   = '0;
     ref_count = 0;
     repeat (3) @(negedge clk_core);
+    check_reset_config("power-on");
     rst_core_n = 1;
 
     // Directed cases at every table size
@@ -536,6 +618,11 @@ module tb_sbt_enc_data;
       random_traffic(60);
       wait_idle();
     end
+
+    // Configuration held for the session
+    held_config_case();
+    first_group_case();
+    restart_case();
 
     if (errors == 0 && checked > 1000 && hits > 100 && tokens > 50 && dmaps > 0 && dpmaps > 0 &&
         latency_checked > 0)
