@@ -8,7 +8,6 @@ module sbt_filter (
     cfg_ctx_value,
     cfg_ctx_mask,
     cfg_cmp_ctrl,
-    sbt_ing_va,
     sbt_ing_valid_s1,
     sbt_ing_enable_s1,
     sbt_ing_priv_s1,
@@ -41,7 +40,7 @@ module sbt_filter (
 
   input wire clk_core;
   input wire rst_core_n;
-  // Only the privilege field is read here.
+  // Only the VA and privilege fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SBT_CFG_W-1:0] cfg_hart;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -49,7 +48,6 @@ module sbt_filter (
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_value;
   input wire [SBT_CMP_CTXS*SBT_CTX_W-1:0] cfg_ctx_mask;
   input wire [2*SBT_CMP_CODE_W*SBT_CMP_ADDRS-1:0] cfg_cmp_ctrl;
-  input wire [1:0] sbt_ing_va;
   input wire [SBT_LANES-1:0] sbt_ing_valid_s1;
   input wire sbt_ing_enable_s1;
   input wire [SBT_LANES*SBT_PRIV_W-1:0] sbt_ing_priv_s1;
@@ -65,15 +63,30 @@ module sbt_filter (
   output wire sbt_flt_trigger_s3;
 
   // CONFIGURATION
+  reg sbt_flt_enable_s2;
+  reg sbt_flt_enable_s3;
+  wire sbt_flt_cfg_load;
+  reg [1:0] sbt_flt_cfg_va;
   reg [SBT_CFG_PRIV_W-1:0] sbt_flt_priv_mask;
+  reg [1:0] sbt_flt_va;
   reg [SBT_CMP_ADDRS*SBT_ADDR_W-1:0] sbt_flt_cmp;
   reg [SBT_CMP_ADDRS*HALF_W-1:0] sbt_flt_cmp_dec;
+  reg [SBT_CMP_CTXS*SBT_CTX_W-1:0] sbt_flt_ctx_value;
+  reg [SBT_CMP_CTXS*SBT_CTX_W-1:0] sbt_flt_ctx_mask;
+
+  // DECODED ACTIONS
   reg [SBT_CMP_ADDRS*SBT_CMP_CODE_W-1:0] sbt_flt_single_act;
   reg [SBT_CMP_PAIRS*SBT_CMP_CODE_W-1:0] sbt_flt_range_act;
   reg [SBT_CMP_CTXS*SBT_CMP_CODE_W-1:0] sbt_flt_ctx_act;
   reg [SBT_CMP_PAIRS-1:0] sbt_flt_include;
   reg [SBT_CMP_PAIRS-1:0] sbt_flt_exclude;
   reg sbt_flt_armed;
+  reg [SBT_CMP_ADDRS*SBT_CMP_CODE_W-1:0] sbt_flt_single_act_q;
+  reg [SBT_CMP_PAIRS*SBT_CMP_CODE_W-1:0] sbt_flt_range_act_q;
+  reg [SBT_CMP_CTXS*SBT_CMP_CODE_W-1:0] sbt_flt_ctx_act_q;
+  reg [SBT_CMP_PAIRS-1:0] sbt_flt_include_q;
+  reg [SBT_CMP_PAIRS-1:0] sbt_flt_exclude_q;
+  reg sbt_flt_armed_q;
 
   // STAGE 1
   reg [LANE_ADDR_W-1:0] sbt_flt_addr_s1;
@@ -120,10 +133,34 @@ module sbt_filter (
   // CONFIGURATION
   // ===========================================================================
 
-  // The mask follows HART_CFG while the hart is off and holds from the cycle
-  // the enable arrives, which is when the admission stage samples the rest.
-  // The register file keeps HART_CFG stable while the hart is enabled, so
-  // both see the same value.
+  // The filter keeps its own copy of the configuration. It follows the
+  // registers while the hart is off and holds from the cycle the enable
+  // reaches stage 1 until the last group judged under it has left stage 3.
+  // A fabric reset clears the registers some cycles before the enable
+  // falls here, and the groups judged in those cycles must not see it.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_flt_enable_s2 <= 1'b0;
+      sbt_flt_enable_s3 <= 1'b0;
+    end else begin
+      sbt_flt_enable_s2 <= sbt_ing_enable_s1;
+      sbt_flt_enable_s3 <= sbt_flt_enable_s2;
+    end
+  end
+
+  assign sbt_flt_cfg_load = ~(sbt_ing_enable_s1 | sbt_flt_enable_s2 | sbt_flt_enable_s3);
+
+  always @(*) begin
+    case (cfg_hart[SBT_HART_CFG_VA_LSB+:SBT_HART_CFG_VA_WIDTH])
+      SBT_VA_BITS_39: sbt_flt_cfg_va = SBT_VA_39;
+      SBT_VA_BITS_48: sbt_flt_cfg_va = SBT_VA_48;
+      SBT_VA_BITS_57: sbt_flt_cfg_va = SBT_VA_57;
+      default: sbt_flt_cfg_va = SBT_VA_64;
+    endcase
+  end
+
+  // The privilege mask is read in stage 1 only, so it is released as soon
+  // as the enable falls there.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_flt_priv_mask <= {SBT_CFG_PRIV_W{1'b1}};
@@ -132,16 +169,40 @@ module sbt_filter (
     end
   end
 
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_flt_va <= SBT_VA_64;
+      sbt_flt_single_act_q <= {SBT_CMP_ADDRS * SBT_CMP_CODE_W{1'b0}};
+      sbt_flt_range_act_q <= {SBT_CMP_PAIRS * SBT_CMP_CODE_W{1'b0}};
+      sbt_flt_ctx_act_q <= {SBT_CMP_CTXS * SBT_CMP_CODE_W{1'b0}};
+      sbt_flt_include_q <= {SBT_CMP_PAIRS{1'b0}};
+      sbt_flt_exclude_q <= {SBT_CMP_PAIRS{1'b0}};
+      sbt_flt_armed_q <= 1'b0;
+    end else if (sbt_flt_cfg_load) begin
+      sbt_flt_va <= sbt_flt_cfg_va;
+      sbt_flt_single_act_q <= sbt_flt_single_act;
+      sbt_flt_range_act_q <= sbt_flt_range_act;
+      sbt_flt_ctx_act_q <= sbt_flt_ctx_act;
+      sbt_flt_include_q <= sbt_flt_include;
+      sbt_flt_exclude_q <= sbt_flt_exclude;
+      sbt_flt_armed_q <= sbt_flt_armed;
+    end
+  end
+
   // Comparator addresses in canonical form, and the high half less one for
-  // a low-half borrow. The register file holds them stable while the hart is
-  // enabled, so they are simply registered every cycle.
+  // a low-half borrow. The data copies are loaded in every cycle of reset,
+  // because the enable is low then.
   always @(posedge clk_core) begin : p_cmp_address
     integer index;
     reg [SBT_ADDR_W-1:0] address;
-    for (index = 0; index < SBT_CMP_ADDRS; index = index + 1) begin
-      address = sbt_canonical(cfg_cmp_addr[index*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
-      sbt_flt_cmp[index*SBT_ADDR_W+:SBT_ADDR_W] <= address;
-      sbt_flt_cmp_dec[index*HALF_W+:HALF_W] <= address[SBT_ADDR_W-1:HALF_W] - 1'b1;
+    if (sbt_flt_cfg_load) begin
+      for (index = 0; index < SBT_CMP_ADDRS; index = index + 1) begin
+        address = sbt_canonical(cfg_cmp_addr[index*SBT_ADDR_W+:SBT_ADDR_W], sbt_flt_cfg_va);
+        sbt_flt_cmp[index*SBT_ADDR_W+:SBT_ADDR_W] <= address;
+        sbt_flt_cmp_dec[index*HALF_W+:HALF_W] <= address[SBT_ADDR_W-1:HALF_W] - 1'b1;
+      end
+      sbt_flt_ctx_value <= cfg_ctx_value;
+      sbt_flt_ctx_mask  <= cfg_ctx_mask;
     end
   end
 
@@ -195,8 +256,8 @@ module sbt_filter (
       for (index = 0; index < SBT_CMP_CTXS; index = index + 1) begin
         sbt_flt_ctx_hit_s1[lane*SBT_CMP_CTXS+index] =
             ~|((sbt_ing_context_s1[lane*SBT_CTX_W+:SBT_CTX_W] ^
-                cfg_ctx_value[index*SBT_CTX_W+:SBT_CTX_W]) &
-               cfg_ctx_mask[index*SBT_CTX_W+:SBT_CTX_W]);
+                sbt_flt_ctx_value[index*SBT_CTX_W+:SBT_CTX_W]) &
+               sbt_flt_ctx_mask[index*SBT_CTX_W+:SBT_CTX_W]);
       end
       // Low half of comparator minus address, with the borrow on top
       for (index = 0; index < SBT_CMP_ADDRS; index = index + 1) begin
@@ -222,7 +283,7 @@ module sbt_filter (
     reg [SBT_ADDR_W-1:0] address;
     /* verilator lint_on UNUSEDSIGNAL */
     for (lane = 0; lane < SBT_LANES; lane = lane + 1) begin
-      address = sbt_canonical(sbt_flt_addr_s1[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_ing_va);
+      address = sbt_canonical(sbt_flt_addr_s1[lane*SBT_ADDR_W+:SBT_ADDR_W], sbt_flt_va);
       sbt_flt_high_s2[lane*HALF_W+:HALF_W] <= address[SBT_ADDR_W-1:HALF_W];
     end
     sbt_flt_trap_s2 <= sbt_ing_trap_kind_s1;
@@ -292,7 +353,7 @@ module sbt_filter (
   // stage 4 in the same cycle.
   always @(*) begin
     if (sbt_ing_en_rise_s4) begin
-      sbt_flt_on_in = ~sbt_flt_armed;
+      sbt_flt_on_in = ~sbt_flt_armed_q;
       sbt_flt_inside_in = {SBT_CMP_PAIRS{1'b0}};
     end else if (sbt_ing_judge_s4) begin
       sbt_flt_on_in = sbt_flt_on_s4;
@@ -324,7 +385,7 @@ module sbt_filter (
       // Single address comparators
       for (index = 0; index < SBT_CMP_ADDRS; index = index + 1) begin
         slot   = lane * SBT_CMP_ADDRS + index;
-        action = sbt_flt_single_act[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W];
+        action = sbt_flt_single_act_q[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W];
         if (block && sbt_flt_near_s3[slot] &&
             sbt_flt_offset_s3[slot*SBT_SIZE_W+:SBT_SIZE_W] <
             sbt_flt_size_s3[lane*SBT_SIZE_W+:SBT_SIZE_W]) begin
@@ -334,7 +395,7 @@ module sbt_filter (
 
       // Context comparators
       for (index = 0; index < SBT_CMP_CTXS; index = index + 1) begin
-        action = sbt_flt_ctx_act[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W];
+        action = sbt_flt_ctx_act_q[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W];
         if (block && sbt_flt_ctx_hit_s3[lane*SBT_CMP_CTXS+index]) begin
           hits[action] = 1'b1;
         end
@@ -346,16 +407,16 @@ module sbt_filter (
       for (index = 0; index < SBT_CMP_PAIRS; index = index + 1) begin
         slot = lane * SBT_CMP_ADDRS + 2 * index;
         in_range = sbt_flt_at_least_s3[slot] & ~sbt_flt_at_least_s3[slot+1];
-        included = included | (sbt_flt_include[index] & in_range);
-        excluded = excluded | (sbt_flt_exclude[index] & in_range);
+        included = included | (sbt_flt_include_q[index] & in_range);
+        excluded = excluded | (sbt_flt_exclude_q[index] & in_range);
         if (block) begin
           if (in_range && !sbt_flt_inside_s3[index]) begin
-            hits[sbt_flt_range_act[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W]] = 1'b1;
+            hits[sbt_flt_range_act_q[index*SBT_CMP_CODE_W+:SBT_CMP_CODE_W]] = 1'b1;
           end
           sbt_flt_inside_s3[index] = in_range;
         end
       end
-      sbt_flt_pass_s3[lane] = sbt_flt_priv_s3[lane] & ~excluded & (included | ~|sbt_flt_include);
+      sbt_flt_pass_s3[lane] = sbt_flt_priv_s3[lane] & ~excluded & (included | ~|sbt_flt_include_q);
 
       // A start turns the state on before the block and a stop after it.
       sbt_flt_start_s3[lane] = hits[SBT_CMP_START];

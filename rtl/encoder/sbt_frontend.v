@@ -304,7 +304,6 @@ module sbt_frontend (
       .cfg_ctx_value(cfg_ctx_value),
       .cfg_ctx_mask(cfg_ctx_mask),
       .cfg_cmp_ctrl(cfg_cmp_ctrl),
-      .sbt_ing_va(sbt_ing_va),
       .sbt_ing_valid_s1(sbt_ing_valid_s1),
       .sbt_ing_enable_s1(sbt_ing_enable_s1),
       .sbt_ing_priv_s1(sbt_ing_priv_s1),

@@ -60,6 +60,10 @@ module tb_sbt_frontend;
   logic [3:0] mr_store = '0;
   logic [255:0] mr_addr = '0;
   logic [6:0] cfg_data = '0;
+  logic [255:0] cfg_cmp_addr = '0;
+  logic [63:0] cfg_ctx_value = '0;
+  logic [63:0] cfg_ctx_mask = '0;
+  logic [15:0] cfg_cmp_ctrl = '0;
   logic [2:0] dq_take = '0;
   wire [2:0] dq_push;
   wire [4*SBT_DE_W-1:0] dq_data;
@@ -74,13 +78,7 @@ module tb_sbt_frontend;
 
   always #1 clk_core = ~clk_core;
 
-  sbt_frontend u_dut (
-      .cfg_cmp_addr (256'd0),
-      .cfg_ctx_value(64'd0),
-      .cfg_ctx_mask (64'd0),
-      .cfg_cmp_ctrl (16'd0),
-      .*
-  );
+  sbt_frontend u_dut (.*);
 
   // RECORDS
   typedef struct {
@@ -1420,6 +1418,125 @@ module tb_sbt_frontend;
     finish_data("no data entry in or after a fabric reset");
   endtask
 
+  // COMPARATOR CONFIGURATION
+  // The core reset leaves the queues empty, so the bench's own fill counts
+  // start again from zero.
+  task automatic core_reset();
+    rst_core_n = 1'b0;
+    idle(3);
+    main_fill = 0;
+    barrier_fill = 0;
+    data_fill = 0;
+    main_pop_late = 1'b0;
+    barrier_pop_late = 1'b0;
+    data_pop_late = 0;
+    evq_take = 1'b0;
+    bq_take = 1'b0;
+    dq_take = '0;
+    rst_core_n = 1'b1;
+  endtask
+
+  // The register reset values, as a fabric reset leaves them
+  task automatic clear_registers();
+    cfg_hart = '0;
+    cfg_hart[6:0] = 7'd64;
+    cfg_hart[12:7] = 6'd32;
+    cfg_hart[27:24] = 4'hf;
+    cfg_data = '0;
+    cfg_cmp_addr = '0;
+    cfg_ctx_value = '0;
+    cfg_ctx_mask = '0;
+    cfg_cmp_ctrl = '0;
+  endtask
+
+  // Comparator 0 triggers inside a three-instruction loop at 0x80000000,
+  // which lane 1 presents with junk above VA 39. Its address is written
+  // with junk above VA 39 as well. The first group is presented in the
+  // cycle after the enable reaches the front end, so it is the first one
+  // judged, and each group must raise trigger four cycles later.
+  task automatic trigger_run(string what);
+    record_t group[$];
+    int groups = 12;
+    group = '{
+        block(64'h8000_0000, 6'd12, KindBranch, 1'b1, 64'h8000_0000, 2'd0, 32'h5),
+        block(64'hA5A5_A580_8000_0000, 6'd12, KindBranch, 1'b1, 64'h8000_0000, 2'd0, 32'h5)
+    };
+    for (int index = 0; index < groups + 6; index++) begin
+      if (index < groups) step(group);
+      else idle(1);
+      checks++;
+      if (trigger !== (index >= 4 && index < groups + 4)) begin
+        fail($sformatf("%s: trigger %b after group %0d", what, trigger, index - 4));
+      end
+    end
+  endtask
+
+  task automatic load_trigger_comparator();
+    cfg_cmp_addr = '0;
+    cfg_cmp_addr[63:0] = 64'h5A5A_5A00_8000_0004;
+    cfg_cmp_ctrl = 16'h0003;
+  endtask
+
+  task automatic trigger_first_group();
+    core_reset();
+    clear_registers();
+    load_trigger_comparator();
+    cfg_hart[6:0] = Va39;
+    hart_enable = 1'b1;
+    loose = 1'b1;
+    trigger_run("enable");
+    disable_hart();
+    finish_loose("comparator canonical at the new VA from the first judged group");
+  endtask
+
+  // A core reset while the hart stays enabled starts a restart session,
+  // which must sample the comparator and VA again as the enable comes back.
+  task automatic trigger_after_core_reset();
+    load_trigger_comparator();
+    enable(Va39, 32, 0);
+    loose = 1'b1;
+    core_reset();
+    trigger_run("restart");
+    disable_hart();
+    clear_registers();
+    finish_loose("comparator sampled again after a core reset");
+  endtask
+
+  // After a core reset the hart runs with an empty include range, so the
+  // restart stays pending. The fabric reset clears the registers some
+  // cycles before it reaches the encoder, and the hart's enable falls with
+  // it or, with a lead, that many cycles ahead of it. The groups judged in
+  // those cycles must still see the empty range, so the next session opens
+  // with the restart SYNC. A lead of 12 cycles lets the stop marker of the
+  // empty trace out ahead of the reset.
+  task automatic registers_cleared_before_fabric_reset(int lead, string name);
+    record_t group[$];
+    core_reset();
+    cfg_cmp_addr = '0;
+    cfg_cmp_addr[63:0] = 64'h2000;
+    cfg_cmp_addr[127:64] = 64'h1000;
+    cfg_cmp_ctrl = 16'h2000;
+    enable(Va48, 32, 0);
+    group = '{block(64'h3000, 6'd8, KindNone, 1'b0, '0, 2'd0, 32'h9)};
+    repeat (8) step(group);
+
+    clear_registers();
+    repeat (5) step(group);
+    hart_enable = 1'b0;
+    if (lead >= 12) expect_entry('0, '0, '0, '0, '0, '0, '0, '0, 1'b1);
+    repeat (lead) step(group);
+    fabric_reset = 1'b1;
+    repeat (4) step(group);
+    fabric_reset = 1'b0;
+    idle(16);
+
+    enable(Va48, 32, 0);
+    sync_block(64'h3000, 6'd8, 2'd0, 32'h9, ReasonRestart);
+    expect_stop(64'h3008);
+    disable_hart();
+    finish_scenario(name);
+  endtask
+
   initial begin
     repeat (3) @(negedge clk_core);
     rst_core_n = 1'b1;
@@ -1452,6 +1569,12 @@ module tb_sbt_frontend;
     data_overflow();
     data_stall();
     data_fabric_reset();
+    trigger_first_group();
+    trigger_after_core_reset();
+    registers_cleared_before_fabric_reset(
+        0, "comparators held while the registers clear ahead of a fabric reset");
+    registers_cleared_before_fabric_reset(
+        12, "comparators held after a disable ahead of a fabric reset");
 
     idle(40);
     checks++;
