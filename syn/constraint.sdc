@@ -16,17 +16,22 @@ if {$has_fabric} {
 set design_name [current_design]
 
 # PORT CLASSES
-# Retire, stall, trigger and timebase ports and the encoder side of each
-# FIFO belong to clk_core. Every other port belongs to clk_fabric when the
-# unit has that clock. Boundary ports join two layout units. Gray ports
-# carry a gray-coded count across the clocks. Configuration ports are
-# quasi-static.
-set core_patterns {rst_core_n rt_* stall* trigger* time_* fifo_wr_* fifo_free* enc_* ovf_count_gray*
-  hart_enable* fabric_reset* me_* bp_* evq_take* bq_take* back_idle* fe_idle* cfg_*}
-set boundary_patterns {time_count* fifo_wr_* fifo_free* enc_idle* hart_enable* fabric_reset* me_* bp_*
-  evq_take* bq_take* back_idle* fe_idle* trigger*}
+# Retire, memory record, stall, trigger and timebase ports and the encoder
+# side of each FIFO belong to clk_core. Every other port belongs to
+# clk_fabric when the unit has that clock. Boundary ports join two layout
+# units. Gray ports carry a gray-coded count across the clocks.
+# Configuration ports are quasi-static.
+set core_patterns {rst_core_n rt_* mr_* stall* trigger* time_* fifo_wr_* fifo_free* enc_*
+  ovf_count_gray* hart_enable* fabric_reset* me_* bp_* dq_* dp_* data_idle* evq_take* bq_take*
+  back_idle* fe_idle* cfg_*}
+set boundary_patterns {rst_core_n time_count* enc_reset_n fifo_wr_* fifo_free* enc_idle* hart_enable*
+  fabric_reset* me_* bp_* dq_* dp_* data_idle* evq_take* bq_take* back_idle* fe_idle* trigger*}
 set gray_patterns {ovf_count_gray* time_gray*}
 set config_patterns {cfg_*}
+
+# A unit with both clocks takes both resets raw from the SoC. An encoder
+# unit takes its core reset from a flop of the fabric unit.
+set raw_resets [expr {$has_fabric ? {rst_core_n rst_fabric_n} : {}}]
 
 proc port_matches {name patterns} {
   foreach pattern $patterns {
@@ -45,10 +50,7 @@ foreach class $classes {
 
 foreach port [get_ports *] {
   set name [get_name $port]
-  if {$name eq "clk_core" || $name eq "clk_fabric" || $name eq "rst_fabric_n"} {
-    continue
-  }
-  if {$name eq "rst_core_n" && $has_fabric} {
+  if {$name eq "clk_core" || $name eq "clk_fabric"} {
     continue
   }
   set direction [expr {[get_property $port direction] eq "output" ? "out" : "in"}]
@@ -56,7 +58,8 @@ foreach port [get_ports *] {
     set class config
   } elseif {[port_matches $name $gray_patterns]} {
     set class gray
-  } elseif {$design_name ne "sbt_top" && [port_matches $name $boundary_patterns]} {
+  } elseif {$design_name ne "sbt_top" && $name ni $raw_resets
+            && [port_matches $name $boundary_patterns]} {
     set class boundary
   } elseif {!$has_fabric || [port_matches $name $core_patterns]} {
     set class core
@@ -123,11 +126,13 @@ if {$has_fabric} {
 # each side gets 35% of the core period. The driver's output delay and the
 # receiver's input delay are both 65%, which together cover the period and
 # leave 30% for top-level wire and the difference between the two units'
-# clock insertion.
+# clock insertion. Both minimums are 0, because the driver holds its
+# output until the clock edge at the unit's flops and an input may change
+# from that edge on.
 set boundary_share 0.65
 if {[llength $ports(boundary_in)]} {
   port_delay input clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_in)
-  port_delay input clk_core -min [expr {0.05 * $core_period}] $ports(boundary_in)
+  port_delay input clk_core -min 0 $ports(boundary_in)
 }
 if {[llength $ports(boundary_out)]} {
   port_delay output clk_core -max [expr {$boundary_share * $core_period}] $ports(boundary_out)
@@ -156,11 +161,12 @@ if {$has_fabric} {
   set_false_path -hold -from [get_clocks clk_fabric] -to [get_clocks clk_core]
 
   # Level synchronizers (enables, resets, busy) take one stable level, so
-  # their inputs have no delay requirement.
+  # their data inputs have no delay requirement. Their reset pins keep
+  # their recovery and removal checks.
   set level_syncs {}
   foreach cell [get_cells -hierarchical -quiet *sync_meta*] {
     if {![port_matches [get_full_name $cell] $gray_syncs]} {
-      lappend level_syncs $cell
+      lappend level_syncs {*}[get_pins -quiet -of_objects $cell -filter "name == D"]
     }
   }
   if {[llength $level_syncs]} {
@@ -199,13 +205,11 @@ if {[llength $ports(gray_out)]} {
 }
 
 # RESETS
-# At the top level both resets are asserted asynchronously and released
-# through reset synchronizers, so their port paths are not timed. An
-# encoder unit takes its reset from such a synchronizer, so there it stays
-# timed like any other input.
-if {$has_fabric} {
-  set reset_ports [get_ports -quiet {rst_core_n rst_fabric_n}]
-  if {[llength $reset_ports]} {
-    set_false_path -from $reset_ports
-  }
+# A raw reset is asserted asynchronously and released through its reset
+# synchronizer, so only its paths into that synchronizer's flops are cut.
+# The synchronizer's output flop then drives the domain's reset, and its
+# recovery and removal checks into every flop it clears stay timed.
+set reset_syncs [get_cells -hierarchical -quiet *reset_stages*]
+if {[llength $raw_resets] && [llength $reset_syncs]} {
+  set_false_path -from [get_ports $raw_resets] -to $reset_syncs
 }
