@@ -29,12 +29,18 @@ ROUTING = ("every net routed", "unrouted nets", "router DRC report empty", "no r
 HEADER = re.compile(r"^\S+ after (\w+), \d+ instances, timed as one netlist with .+$")
 SLACK = re.compile(r"^(\S+)\s+(?:\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s+(-?\d+\.\d) ps$")
 UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$")
+RESET_CHECK = re.compile(r"^  (\S+)\s+(WC|BC)\s+(recovery|removal)\s+"
+                         r"(?:worst slack\s+(-?\d+\.\d) ps|no constrained path)$")
+INPUT_HOLD = re.compile(r"^  \S+\s+(WC|BC)\s+(?:worst slack\s+-?\d+\.\d ps|no constrained path)$")
+INPUT_HOLD_SECTION = "hold before repair, inputs included, for reference only"
+RESET_SECTION = ("recovery and removal", "recovery and removal, for reference only before placement")
 TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
 INSERTION = re.compile(r"^  (\S+)\s+(WC|BC)\s+min\s+(-?\d+\.\d) ps\s+max\s+(-?\d+\.\d) ps\s+"
                        r"reference\s+-?\d+\.\d to\s+-?\d+\.\d ps$")
 GRAY = re.compile(r"^  (\S.*?)\s+(?:(WC|BC)\s+worst slack\s+(-?\d+\.\d) ps|(WC|BC)\s+no constrained path"
                   r"|missing)$")
 OTHER = re.compile(r"^(|units kept as modules, slacks for reference only|clock insertion .*"
+                   r"|hold judged without the input ports, not yet repaired"
                    r"|  \S+ reference pin \S+, \d+ flops|outside the \d+ encoders, \d+ endpoints"
                    r"|unit\s+copies\s+cells\s+macros\s+budget\s+result|.{26} +\d* +\d+ +\d+ +\d* +(pass|over|-)"
                    r"|whole design +1 +\d+ +\d+|instances: .*|check took \d+ s, peak memory \d+ MB)$")
@@ -62,8 +68,8 @@ def read_json(path, key):
 
 def read_signoff(path, stage, clocks, unmet):
     """Every line must parse, and every section of the stage must be there."""
-    text = {"slack": {}, "total": {}, "insertion": {}, "hold": None, "gray": False, "routing": [],
-            "result": None}
+    text = {"slack": {}, "total": {}, "insertion": {}, "reset": {}, "reset judged": None, "hold": None,
+            "gray": False, "routing": [], "result": None}
     with open(path) as handle:
         lines = handle.read().splitlines()
     if not lines or not HEADER.match(lines[0]) or HEADER.match(lines[0]).group(1) != stage:
@@ -71,8 +77,23 @@ def read_signoff(path, stage, clocks, unmet):
     section = None
     for number, line in enumerate(lines[1:], 2):
         gray = GRAY.match(line) if section == "gray" else None
+        reset = RESET_CHECK.match(line) if section == "reset" else None
         if line == "gray bus maximum delays":
             section, text["gray"] = "gray", True
+        elif line == INPUT_HOLD_SECTION:
+            section = "input hold"
+        elif section == "input hold" and INPUT_HOLD.match(line):
+            pass
+        elif line in RESET_SECTION:
+            section, text["reset judged"] = "reset", line == RESET_SECTION[0]
+        elif reset:
+            clock, corner, check, value = reset.groups()
+            if value is None:
+                unmet.append(" ".join(line.split()))
+                continue
+            text["reset"][(clock, corner, check)] = float(value)
+            if text["reset judged"] and float(value) < 0:
+                unmet.append(f"{clock} {corner} {check} slack {value} ps")
         elif gray:
             if gray.group(3) is None or float(gray.group(3)) < 0:
                 unmet.append("gray bus check " + " ".join(line.split()))
@@ -106,6 +127,8 @@ def read_signoff(path, stage, clocks, unmet):
     order = STAGE_NAMES.index(stage)
     needed = [((clock, corner, delay), "slack") for clock in clocks for corner in CORNERS
               for delay in ("max", "min")]
+    needed += [((clock, corner, check), "reset") for clock in clocks for corner in CORNERS
+               for check in ("recovery", "removal")]
     needed += [((corner, delay), "total") for corner in CORNERS for delay in ("max", "min")] if order >= 2 else []
     needed += [((clock, corner), "insertion") for clock in clocks for corner in CORNERS] if order >= 3 else []
     for key, table in needed:
@@ -173,6 +196,9 @@ def unit_row(unit, work, unmet):
         for corner in CORNERS:
             row[f"{label} {corner}"] = "/".join(f"{text['slack'][(clock, corner, delay)]:.1f}"
                                                 for clock in clocks)
+    for check in ("recovery", "removal"):
+        row[check] = "/".join(f"{min(text['reset'][(clock, corner, check)] for corner in CORNERS):.1f}"
+                              for clock in clocks)
     for corner in CORNERS:
         row[f"insertion {corner}"] = "/".join(text["insertion"].get((clock, corner), "-") for clock in clocks)
 
@@ -231,9 +257,9 @@ def main():
     args = parser.parse_args()
     work = os.path.abspath(args.work)
 
-    columns = ["unit", "stage", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "cells", "macros",
-               "area um2", "util %", "insertion WC", "insertion BC", "hold buffers", "run time", "peak MB",
-               "hash"]
+    columns = ["unit", "stage", "setup WC", "setup BC", "hold WC", "hold BC", "recovery", "removal", "DRC",
+               "cells", "macros", "area um2", "util %", "insertion WC", "insertion BC", "hold buffers",
+               "run time", "peak MB", "hash"]
     rows, notes = [], []
     for unit in args.units:
         unmet = []
@@ -247,7 +273,8 @@ def main():
 
     table = [columns] + [[row.get(column, "?") for column in columns] for row in rows]
     widths = [max(len(line[index]) for line in table) for index in range(len(columns))]
-    print("slacks and clock insertion (min-max at the flops) in ps, per clock as clk_core/clk_fabric")
+    print("slacks and clock insertion (min-max at the flops) in ps, per clock as clk_core/clk_fabric,"
+          " recovery and removal as the worst over both corners")
     for line in table:
         print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
     for note in notes:

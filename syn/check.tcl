@@ -3,7 +3,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 # LOAD
 # Resets are not buffered before placement, so until then only the clock
-# path groups count and recovery and removal wait for the layout. A stage
+# path groups count and recovery and removal are printed unjudged. A stage
 # before routing is timed with parasitics estimated from the placement, so
 # that a stopped run still gets a report.
 set stage $::env(SBT_STAGE)
@@ -179,6 +179,35 @@ proc report_slack {groups endpoints judged} {
   }
 }
 
+# HOLD AT THE INPUTS
+# A boundary input may change at the clock edge, so its hold is met only
+# once the flow has inserted hold buffers, which it does in the clock tree
+# step. Before that step the worst hold with the inputs is printed for
+# reference, and the hold checks from the input ports to the flops' and
+# macros' data pins are then cut for the rest of the check. Reset pins
+# keep their removal checks.
+if {$order < 3} {
+  puts $report "hold before repair, inputs included, for reference only"
+  foreach clock $clocks {
+    foreach corner $::env(CORNERS) {
+      set slack [worst_slack -path_group $clock -path_delay min -corner $corner]
+      puts $report [format "  %-12s %-3s %s" $clock $corner \
+        [expr {$slack eq "" ? "no constrained path" : [format "worst slack %8.1f ps" $slack]}]]
+    }
+  }
+  set async_pins [dict create]
+  foreach pin [all_registers -async_pins] {
+    dict set async_pins [get_full_name $pin] 1
+  }
+  set data_pins [lmap pin [all_registers -data_pins] {
+    if {[dict exists $async_pins [get_full_name $pin]]} continue
+    set pin
+  }]
+  set_false_path -hold -from [all_inputs] -to $data_pins
+  puts $report ""
+  puts $report "hold judged without the input ports, not yet repaired"
+}
+
 # A synthesized netlist with kept units has paths that ABC could not
 # optimize across, so its slacks are printed for reference only and the
 # flattened netlist of the same unit is judged instead.
@@ -195,6 +224,30 @@ if {$order >= 2} {
     foreach delay {max min} {
       puts $report [format "total negative slack %-3s %-3s %10.1f ps" $corner $delay \
         [total_negative_slack -corner $corner -$delay]]
+    }
+  }
+}
+
+# RECOVERY AND REMOVAL
+# Worst recovery and removal check into the flops of each clock. A clock
+# without both has untimed resets, which fails at every stage. Before
+# placement the resets are not buffered, so the slacks are not judged.
+puts $report ""
+puts $report [expr {$order >= 2 ? "recovery and removal" \
+  : "recovery and removal, for reference only before placement"}]
+foreach clock $clocks {
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {recovery max removal min} {
+      set slack [worst_slack -path_group asynchronous -path_delay $delay -corner $corner \
+        -to [get_clocks $clock]]
+      if {$slack eq ""} {
+        fail [format "  %-12s %-3s %-8s no constrained path" $clock $corner $check]
+        continue
+      }
+      puts $report [format "  %-12s %-3s %-8s worst slack %8.1f ps" $clock $corner $check $slack]
+      if {$order >= 2 && $slack < 0} {
+        set failed 1
+      }
     }
   }
 }
