@@ -31,8 +31,9 @@ SLACK = re.compile(r"^(\S+)\s+(?:\d+|-) ps\s+(WC|BC)\s+(max|min)\s+worst slack\s
 UNCONSTRAINED = re.compile(r"^(\S+)\s+(WC|BC)\s+(max|min)\s+no constrained path$")
 RESET_CHECK = re.compile(r"^  (\S+)\s+(WC|BC)\s+(recovery|removal)\s+"
                          r"(?:worst slack\s+(-?\d+\.\d) ps|no constrained path)$")
-INPUT_HOLD = re.compile(r"^  \S+\s+(WC|BC)\s+(?:worst slack\s+-?\d+\.\d ps|no constrained path)$")
-INPUT_HOLD_SECTION = "hold before repair, inputs included, for reference only"
+REFERENCE = re.compile(r"^  \S+\s+(WC|BC)\s+(?:worst slack\s+-?\d+\.\d ps|no constrained path)$")
+REFERENCE_SECTIONS = ("hold before repair, inputs included, for reference only",
+                      "setup from the reset synchronizers before buffering, for reference only")
 RESET_SECTION = ("recovery and removal", "recovery and removal, for reference only before placement")
 TOTAL = re.compile(r"^total negative slack (WC|BC)\s+(max|min)\s+(-?\d+\.\d) ps$")
 INSERTION = re.compile(r"^  (\S+)\s+(WC|BC)\s+min\s+(-?\d+\.\d) ps\s+max\s+(-?\d+\.\d) ps\s+"
@@ -80,9 +81,9 @@ def read_signoff(path, stage, clocks, unmet):
         reset = RESET_CHECK.match(line) if section == "reset" else None
         if line == "gray bus maximum delays":
             section, text["gray"] = "gray", True
-        elif line == INPUT_HOLD_SECTION:
-            section = "input hold"
-        elif section == "input hold" and INPUT_HOLD.match(line):
+        elif line in REFERENCE_SECTIONS:
+            section = "reference"
+        elif section == "reference" and REFERENCE.match(line):
             pass
         elif line in RESET_SECTION:
             section, text["reset judged"] = "reset", line == RESET_SECTION[0]

@@ -205,6 +205,27 @@ if {$order < 3} {
   }]
   set_false_path -hold -from [all_inputs] -to $data_pins
   puts $report ""
+}
+
+# RESET NETS
+# Before placement each reset synchronizer drives its whole domain without
+# buffers, so a data path that leaves its output flop (the fabric's core
+# reset output to the encoders) is printed for reference and judged from
+# placement on.
+set reset_syncs [get_cells -hierarchical -quiet *reset_stages*]
+if {$order < 2 && [llength $reset_syncs]} {
+  puts $report "setup from the reset synchronizers before buffering, for reference only"
+  foreach clock $clocks {
+    foreach corner $::env(CORNERS) {
+      set slack [worst_slack -path_group $clock -path_delay max -corner $corner -from $reset_syncs]
+      puts $report [format "  %-12s %-3s %s" $clock $corner \
+        [expr {$slack eq "" ? "no constrained path" : [format "worst slack %8.1f ps" $slack]}]]
+    }
+  }
+  set_false_path -setup -from $reset_syncs -to [concat $data_pins [all_outputs]]
+  puts $report ""
+}
+if {$order < 3} {
   puts $report "hold judged without the input ports, not yet repaired"
 }
 
