@@ -2445,7 +2445,7 @@ module tb_top;
       streams = {streams, " ", stream_file};
     end
     add_check("rate", $sformatf(
-              "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 0.95 --records%s --streams%s",
+              "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 1.0 --records%s --streams%s",
               1.0e6 / (2.0 * real'(core_half_ps)),
               records,
               streams
