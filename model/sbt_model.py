@@ -196,8 +196,13 @@ def command_compare(args):
     if _window_refused(args):
         return EXIT_USAGE
     cfg = config.load(args.cfg)
+    pending = False
+    for earlier_records, earlier_decisions, earlier_cfg in args.earlier or []:
+        pending = encoder.encode_driven(records.read_groups(earlier_records),
+                                        records.read_decisions(earlier_decisions),
+                                        config.load(earlier_cfg), pending).pending_restart
     model = encoder.encode_driven(records.read_groups(args.records),
-                                  records.read_decisions(args.decisions), cfg)
+                                  records.read_decisions(args.decisions), cfg, pending)
     with open(args.trace, "rb") as handle:
         image = handle.read()
     windows, across = [], None
@@ -413,6 +418,11 @@ def _parser():
                                  "holds each timestamp to the counts from "
                                  f"{compare.STAMP_EDGES_BEFORE} edges before its group was "
                                  f"presented to {compare.DECIDE_EDGES} edges after it")
+    comparison.add_argument("--earlier", nargs=3, action="append",
+                            metavar=("RECORDS", "DECISIONS", "CFG"),
+                            help="records, decisions and configuration of a session that a "
+                                 "fabric reset ended, oldest first, whose pending restart "
+                                 "carries into the compared session")
     comparison.set_defaults(run=command_compare)
 
     stats = commands.add_parser(

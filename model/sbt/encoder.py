@@ -670,13 +670,16 @@ def check_group(records, cycle):
             raise ModelError(f"cycle {cycle}: block of {record.count} instructions")
 
 
-def encode_driven(groups, decisions, config):
+def encode_driven(groups, decisions, config, pending_restart=False):
     """Encode the groups the testbench drove, following the ingress decisions.
 
     The traced or not-traced decision of each group is judged against the
-    enable changes of the log, and the verdict is kept on the encoder.
+    enable changes of the log, and the verdict is kept on the encoder. A
+    session that follows a fabric reset starts with pending_restart set when
+    no SYNC has carried the last core-domain restart yet.
     """
     encoder = Encoder(config)
+    encoder.pending_restart = pending_restart
     encoder.enable_verdict = enable_decisions.judge(decisions)
     encoder.drop_problems = []
     decisions, _ = enable_decisions.split(decisions)

@@ -1,5 +1,5 @@
-from helpers import block, driven
-from sbt import decisions
+from helpers import block, driven, syncs
+from sbt import decisions, encoder
 from sbt.config import Config
 from sbt.encoder import encode_driven
 
@@ -79,3 +79,24 @@ def test_drop_in_the_marker_cycle_is_legal():
 
 def test_drop_of_a_traced_group_is_legal():
     assert not drop_problems(["A", "D", "D", "OD"], priv=0)
+
+
+# RESTART ACROSS A FABRIC RESET
+def test_restart_carries_over_an_empty_session():
+    settings = dict(va=48, bmap=32, jtc=0, ras=0, sync_per=4096)
+    empty_range = Config(cmp_addr=(0x1100, 0x1000, 0, 0), range_mode=(2, 0), **settings)
+    first, first_log = driven([[block(0x1000)]] * 3, ["R", "A", "A", "A"])
+    earlier = encode_driven(first, first_log, empty_range)
+    assert not earlier.output() and earlier.pending_restart
+
+    second, second_log = driven([[block(0x1000)]] * 2, ["A", "A"])
+    carried = encode_driven(second, second_log, Config(**settings), earlier.pending_restart)
+    assert [reason for _, reason, _ in syncs(carried.stream)] == [encoder.RESTART]
+    fresh = encode_driven(second, second_log, Config(**settings))
+    assert [reason for _, reason, _ in syncs(fresh.stream)] == [encoder.ENABLE]
+
+
+def test_restart_taken_in_the_first_session_is_not_carried():
+    settings = dict(va=48, bmap=32, jtc=0, ras=0, sync_per=4096)
+    first, first_log = driven([[block(0x1000)]] * 2, ["R", "A", "A"])
+    assert not encode_driven(first, first_log, Config(**settings)).pending_restart
