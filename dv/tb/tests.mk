@@ -219,6 +219,12 @@ dt_reset_fabric_SET := $(DATA_MIX) 7.data_mode=2
 dt_cfg_random_PROGS := $(cfg_random_PROGS)
 dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3200
 
+# Hart 0 alone, with an empty include range in the session before a fabric
+# reset and none after it
+reset_fabric_restart_PROGS := interp_switch
+reset_fabric_restart_SET := va=48 bmap=32 jtc=0 ras=0 0.cmp_addr:0=@200+0x100 0.cmp_addr:1=@200 \
+  0.range_mode:0=include max_records=4000
+
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)
 TB_CFG = $(or $($(TEST)_CFG),sv48)

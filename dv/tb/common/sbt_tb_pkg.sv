@@ -220,6 +220,7 @@ package sbt_tb_pkg;
 
   int check_fd;
   string compare_options;  // added to every compare, such as the timebase edge log
+  string compare_earlier[MAX_HARTS];  // logs of the hart's sessions before the checked one
 
   function automatic void add_check(string name, string command);
     if (check_fd == 0) check_fd = $fopen({out_dir, "checks.txt"}, "w");
@@ -238,7 +239,7 @@ package sbt_tb_pkg;
     string trigger_arg = (triggers == "") ? "" : {" --triggers ", triggers};
     if (compare_bytes)
       add_check($sformatf("compare%0d", hart), $sformatf(
-                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s%s%s",
+                "model/sbt_model.py compare --records %s --decisions %s --cfg %s --trace %s --hart %0d%s%s%s%s",
                 records,
                 decisions,
                 cfg_json,
@@ -246,7 +247,8 @@ package sbt_tb_pkg;
                 hart,
                 wptr_arg,
                 trigger_arg,
-                compare_options
+                compare_options,
+                compare_earlier[hart]
                 ));
     if (elf == "") return;
     add_check($sformatf("window%0d", hart), $sformatf(

@@ -2452,6 +2452,112 @@ module tb_top;
               ));
   endtask
 
+  // RESTART PENDING ACROSS A FABRIC RESET
+  // Hart 0 traces nothing in the first session, because its include range is
+  // empty, so the restart of power-on is still pending when a fabric reset
+  // ends that session. The first SYNC of the next session carries it.
+  localparam int RESTART_FIRST_CYCLES = 1500;
+  localparam int RESTART_RESET_CYCLES = 4;  // fabric cycles
+  localparam int RESTART_SECOND_CYCLES = 100;
+  localparam int RESTART_HOLD_CYCLES = 8;  // every presented group decided
+
+  // The model configuration of a session without comparators
+  function automatic string write_plain_cfg(int hart);
+    string path = $sformatf("%scfg%0d.%0d.json", out_dir, hart, session);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return "";
+    end
+    $fwrite(
+        fd,
+        "{\"va\": %0d, \"bmap\": %0d, \"jtc\": %0d, \"ras\": %0d, \"sync_per\": %0d, \"priv\": %0d}\n",
+        hart_cfg[hart][HART_CFG_BMAP_LSB-1:0], hart_cfg[hart][HART_CFG_JTC_LSB-1:HART_CFG_BMAP_LSB],
+        hart_cfg[hart][HART_CFG_RAS_LSB-1:HART_CFG_JTC_LSB],
+        hart_cfg[hart][HART_CFG_PRIV_LSB-1:HART_CFG_RAS_LSB], sync_per,
+        hart_cfg[hart][HART_CFG_PRIV_LSB+:4]);
+    $fclose(fd);
+    return path;
+  endfunction
+
+  // Groups of up to eight instructions and two uninferable records, each
+  // followed by an idle cycle
+  function automatic void plan_every_other_cycle(core_model core);
+    int index = 0;
+    while (index < core.records.size()) begin
+      int size = 0;
+      int instructions = 0;
+      int uninferable = 0;
+      while (index + size < core.records.size() && size < LANES) begin
+        record_t next = core.records[index+size];
+        int extra = is_uninferable(next.kind) ? 1 : 0;
+        if (size > 0 && (instructions + next.count > GROUP_INSTRUCTIONS ||
+                         uninferable + extra > GROUP_UNINFERABLE))
+          break;
+        size++;
+        instructions += next.count;
+        uninferable += extra;
+      end
+      core.group_plan.push_back(size);
+      core.group_plan.push_back(0);
+      index += size;
+    end
+    core.planned = 1'b1;
+  endfunction
+
+  task automatic test_reset_fabric_restart();
+    void'(cores[0].load_retire(retire_path[0], max_records));
+    cover_per_hart = 1'b1;
+    note_priv_filters();
+    plan_every_other_cycle(cores[0]);
+    sink_size = 32'h0010_0000;
+    random_axi_gaps();
+    configure();
+    write_comparators(0);
+    check_comparators(0);
+    start_session(1'b0, 8'h01, 1'b1);
+    hold_cores(1'b0);
+    core_cycles(RESTART_FIRST_CYCLES);
+
+    #(1 + $urandom % (2 * fabric_half_ps));
+    rst_fabric_n = 1'b0;
+    fabric_in_reset = 1'b1;
+    fabric_reset_cycle = core_cycle;
+    fabric_cycles(RESTART_RESET_CYCLES);
+    #(1 + $urandom % (2 * fabric_half_ps));
+    rst_fabric_n = 1'b1;
+    core_cycles(RESTART_SECOND_CYCLES - RESTART_HOLD_CYCLES);
+
+    // The logs change session with no group in flight.
+    hold_cores(1'b1);
+    core_cycles(RESTART_HOLD_CYCLES);
+    fabric_in_reset = 1'b0;
+    compare_earlier[0] = $sformatf(
+        " --earlier %shart0.%0d.rec %shart0.%0d.dec %s",
+        out_dir,
+        session,
+        out_dir,
+        session,
+        cfg_json[0]
+    );
+    session++;
+    hold_cores(1'b0);
+    apb.write(REG_SINK_BASE_LO, SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, SINK_BASE[63:32]);
+    apb.write(REG_SINK_SIZE_LO, sink_size);
+    apb.write(REG_SINK_SIZE_HI, 32'h0000_0000);
+    apb.write(REG_HART_CFG, hart_cfg[0]);
+    cmp_ctrl[0] = '0;
+    cfg_json[0] = write_plain_cfg(0);
+    start_session(1'b0, 8'h01, 1'b1);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    add_model_checks(1'b1);
+  endtask
+
   // COMPARATOR TESTS
   // Every comparator test runs this one task, which keeps each helper
   // inlined once. Fewer groups a cycle keep the filtered streams, which pay
@@ -3269,6 +3375,7 @@ module tb_top;
       "axi_wrap_error": test_axi_wrap_error();
       "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
       test_programs(max_records);
       "dt_four_per_group": begin
