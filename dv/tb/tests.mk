@@ -219,6 +219,21 @@ dt_reset_fabric_SET := $(DATA_MIX) 7.data_mode=2
 dt_cfg_random_PROGS := $(cfg_random_PROGS)
 dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3200
 
+# Comparators and filters in the first groups after an enable, at VA 39 on
+# harts 0 to 3 and VA 48 on harts 4 to 7. Addresses are written with other
+# bits above VA, except the include range of harts 2 and 6.
+FIRST_LOOP := 0x5a5a5a0080000004
+FIRST_LOOP_48 := 0xa5a5000080000004
+FIRST_LOW := 0xa000000081000004
+FIRST_HIGH := 0xc000000081000aa2
+cmp_first_groups_CFG := sv39 sv39 sv39 sv39 sv48
+cmp_first_groups_SET := bmap=32 jtc=0 ras=0 stall_en=1 stall_limit=65535 \
+  0.cmp_addr:0=$(FIRST_LOOP) 0.cmp_action:0=trigger 1.cmp_addr:0=$(FIRST_LOOP) 1.cmp_action:0=stop \
+  2.cmp_addr:0=0x81000004 2.cmp_addr:1=0x81000aa2 2.range_mode:0=include \
+  3.cmp_addr:0=$(FIRST_LOW) 3.cmp_addr:1=$(FIRST_HIGH) 3.range_mode:0=include \
+  4.cmp_addr:0=$(FIRST_LOOP_48) 4.cmp_action:0=trigger 5.cmp_addr:0=$(FIRST_LOOP_48) \
+  5.cmp_action:0=stop 6.cmp_addr:0=0x81000004 6.cmp_addr:1=0x81000aa2 6.range_mode:0=include \
+  7.cmp_addr:0=$(FIRST_LOW) 7.cmp_addr:1=$(FIRST_HIGH) 7.range_mode:0=include
 # Hart 0 alone, with an empty include range in the session before a fabric
 # reset and none after it
 reset_fabric_restart_PROGS := interp_switch

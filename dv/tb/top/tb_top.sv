@@ -2452,6 +2452,67 @@ module tb_top;
               ));
   endtask
 
+  // FIRST GROUPS OF A SESSION
+  // Every hart presents groups from before its enable, so the first groups
+  // judged after it must already see the session's VA. Harts 0, 1, 4 and 5
+  // loop on one block that a trigger or stop comparator matches only in
+  // canonical form. The others enter an include range and leave it through a
+  // trap whose handler address carries other bits above VA.
+  localparam logic [63:0] LOOP_BLOCK = 64'h0000_0000_8000_0000;
+  localparam logic [63:0] RANGE_BLOCK = 64'h0000_0000_8100_0010;
+  localparam logic [63:0] HANDLER_LOW = 64'h0000_0000_0020_0000;
+  localparam logic [63:0] ABOVE_VA = 64'h458a_b100_0000_0000;
+  localparam int LOOP_GROUPS = 2000;
+  localparam int RANGE_GROUPS = 300;
+  localparam logic [31:0] FIRST_CONTEXT = 32'h1;
+
+  // At VA 39 the handler 0xffffffc000200000 is presented as 0xba754ec000200000.
+  function automatic logic [63:0] presented_handler(int va);
+    logic [63:0] handler = ('1 << (va - 1)) | HANDLER_LOW;
+    return handler ^ (ABOVE_VA & ('1 << va));
+  endfunction
+
+  function automatic void plan_first_groups(int hart);
+    logic [63:0] handler = presented_handler(int'(hart_cfg[hart][6:0]));
+    record_t loop = make_record(LOOP_BLOCK, 3, KIND_BRANCH, LOOP_BLOCK, 1'b1, 0, FIRST_CONTEXT);
+    record_t in_range = make_record(RANGE_BLOCK, 2, KIND_NONE, 0, 1'b0, 0, FIRST_CONTEXT);
+    record_t to_handler = make_record(
+        RANGE_BLOCK + 8, 0, KIND_TRAP, handler, 1'b0, 1, FIRST_CONTEXT, 8
+    );
+    record_t in_handler = make_record(handler, 3, KIND_XRET, RANGE_BLOCK, 1'b0, 1, FIRST_CONTEXT);
+    record_queue_t group;
+    if (hart % 4 < 2) begin
+      group = '{loop, loop};
+      repeat (LOOP_GROUPS) cores[hart].push_group(group);
+    end else begin
+      group = '{in_range, to_handler, in_handler};
+      repeat (RANGE_GROUPS) cores[hart].push_group(group);
+    end
+  endfunction
+
+  task automatic test_first_groups();
+    for (int h = 0; h < hart_count; h++) plan_first_groups(h);
+    sink_size = 32'h0010_0000;
+    random_axi_gaps();
+    configure();
+    for (int h = 0; h < hart_count; h++) write_comparators(h);
+    for (int h = 0; h < hart_count; h++) check_comparators(h);
+    hold_cores(1'b0);
+    core_cycles(64);
+    start_session(1'b0, 8'hff, 1'b1);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    finish_trig_status();
+    report_cases();
+    add_model_checks(1'b0);
+    require_case(CASE_ADDRESS_TRIGGER, 8'h11);
+    require_case(CASE_ADDRESS_STOP, 8'h22);
+    require_case(CASE_INCLUDE, 8'hcc);
+  endtask
+
   // RESTART PENDING ACROSS A FABRIC RESET
   // Hart 0 traces nothing in the first session, because its include range is
   // empty, so the restart of power-on is still pending when a fabric reset
@@ -3375,6 +3436,7 @@ module tb_top;
       "axi_wrap_error": test_axi_wrap_error();
       "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "cmp_first_groups": test_first_groups();
       "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
       test_programs(max_records);
