@@ -239,6 +239,11 @@ cmp_first_groups_SET := bmap=32 jtc=0 ras=0 stall_en=1 stall_limit=65535 \
 reset_fabric_restart_PROGS := interp_switch
 reset_fabric_restart_SET := va=48 bmap=32 jtc=0 ras=0 0.cmp_addr:0=@200+0x100 0.cmp_addr:1=@200 \
   0.range_mode:0=include max_records=4000
+# FUNNEL_WEIGHT 0x3f with every FIFO held full. At a 250 MHz fabric clock the
+# share of hart 0 (5.3 bytes a core cycle of the two-hart case) stays below
+# what its packer writes, so the weights decide.
+funnel_weights_SET := va=48 bmap=1 jtc=0 ras=0 stall_en=1 stall_limit=65535 fabric_half_ps=2000
+funnel_weights_two_SET := $(funnel_weights_SET)
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)

@@ -224,6 +224,7 @@ module tb_top;
   int max_records;
   logic [31:0] sink_size = 32'h0100_0000;
   bit random_weights = 1'b1;
+  logic [31:0] funnel_weight;  // written when random_weights is clear
   string retire_path[HARTS];
   string elf_path[HARTS];
   string commits_path[HARTS];
@@ -829,7 +830,7 @@ module tb_top;
     apb.write(REG_SYNC_PER, 32'(sync_per));
     apb.write(REG_STALL_LIMIT, 32'(stall_limit));
     apb.write(REG_OVF_SPACE, 32'(ovf_space));
-    weights = random_weights ? rng.next() : 32'h0;
+    weights = random_weights ? rng.next() : funnel_weight;
     apb.write(REG_FUNNEL_WEIGHT, weights);
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
     apb.check(REG_FUNNEL_WEIGHT, weights);
@@ -2452,6 +2453,93 @@ module tb_top;
               ));
   endtask
 
+  // FUNNEL SHARES
+  // Every enabled hart presents a full group each core cycle, with a trap
+  // record that makes its packer the limit, so its FIFO stays full and the
+  // weighted round robin alone decides the shares. STALL_EN keeps every group.
+  localparam logic [31:0] FUNNEL_WEIGHTS = 32'h0000_003f;  // hart 0 at 15, hart 1 at 3
+  localparam int FUNNEL_CYCLES = 16000;
+  localparam int FUNNEL_STALL_PERCENT = 50;
+  localparam real FUNNEL_TOLERANCE = 2.0;  // percentage points
+  localparam int FUNNEL_MIN_FRAMES = 2000;
+
+  bit count_stalls;
+  longint unsigned stall_cycles[HARTS];
+  longint unsigned counted_cycles;
+
+  always @(posedge clk_core) begin
+    if (count_stalls) begin
+      counted_cycles++;
+      for (int h = 0; h < HARTS; h++) if (stall[h] === 1'b1) stall_cycles[h]++;
+    end
+  end
+
+  function automatic record_queue_t full_group(synth_stream stream);
+    record_queue_t group;
+    group.push_back(stream.block(KIND_BRANCH, 2, rng.chance(50)));
+    group.push_back(stream.block(KIND_BRANCH, 3, rng.chance(50)));
+    group.push_back(stream.trap(8, 3));
+    group.push_back(stream.block(KIND_IJUMP, 3));
+    return group;
+  endfunction
+
+  task automatic test_funnel_weights(logic [7:0] harts);
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    funnel_weight = FUNNEL_WEIGHTS;
+    axi.aw_ready_percent = 100;
+    axi.w_ready_percent = 100;
+    axi.min_latency = 1;
+    axi.max_latency = 4;
+    configure();
+    start_session(1'b0, harts, 1'b1);
+    hold_cores(1'b0);
+
+    count_stalls = 1'b1;
+    for (int cycle = 0; cycle < FUNNEL_CYCLES; cycle++) begin
+      for (int h = 0; h < HARTS; h++)
+      if (harts[h] && cores[h].group_plan.size() < 4) cores[h].push_group(full_group(synth[h]));
+      @(posedge clk_core);
+    end
+    count_stalls = 1'b0;
+    hold_cores(1'b1);
+
+    // Without a full FIFO the shares say nothing about the weights.
+    for (int h = 0; h < HARTS; h++) begin
+      int percent;
+      if (!harts[h]) continue;
+      percent = int'(100 * stall_cycles[h] / counted_cycles);
+      note($sformatf(
+           "hart %0d: stall high in %0d%% of %0d cycles, %0d groups driven",
+           h,
+           percent,
+           counted_cycles,
+           cores[h].groups_driven
+           ));
+      if (percent < FUNNEL_STALL_PERCENT)
+        fail(
+            $sformatf(
+            "hart %0d: stall high in only %0d%% of the cycles, so its FIFO was not full", h, percent
+            ));
+      if (drops[h] != 0) fail($sformatf("hart %0d: %0d groups dropped in stall mode", h, drops[h]));
+      cores[h].group_plan.delete();
+      cores[h].records.delete();
+    end
+
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    add_model_checks(1'b0);
+    add_check("shares", $sformatf(
+              "dv/tb/common/funnel_share.py --trace %ssink.bin --harts 0x%02h --weights 0x%08h --tolerance %0.1f --min-frames %0d",
+              out_dir,
+              harts,
+              FUNNEL_WEIGHTS,
+              FUNNEL_TOLERANCE,
+              FUNNEL_MIN_FRAMES
+              ));
+  endtask
+
   // FIRST GROUPS OF A SESSION
   // Every hart presents groups from before its enable, so the first groups
   // judged after it must already see the session's VA. Harts 0, 1, 4 and 5
@@ -3436,6 +3524,8 @@ module tb_top;
       "axi_wrap_error": test_axi_wrap_error();
       "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "funnel_weights": test_funnel_weights(8'hff);
+      "funnel_weights_two": test_funnel_weights(8'h03);
       "cmp_first_groups": test_first_groups();
       "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
