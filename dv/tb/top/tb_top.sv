@@ -224,6 +224,7 @@ module tb_top;
   int max_records;
   logic [31:0] sink_size = 32'h0100_0000;
   bit random_weights = 1'b1;
+  logic [31:0] funnel_weight;  // written when random_weights is clear
   string retire_path[HARTS];
   string elf_path[HARTS];
   string commits_path[HARTS];
@@ -829,7 +830,7 @@ module tb_top;
     apb.write(REG_SYNC_PER, 32'(sync_per));
     apb.write(REG_STALL_LIMIT, 32'(stall_limit));
     apb.write(REG_OVF_SPACE, 32'(ovf_space));
-    weights = random_weights ? rng.next() : 32'h0;
+    weights = random_weights ? rng.next() : funnel_weight;
     apb.write(REG_FUNNEL_WEIGHT, weights);
     for (int h = 0; h < HARTS; h++) apb.check(REG_HART_CFG + 17'(4 * h), hart_cfg[h]);
     apb.check(REG_FUNNEL_WEIGHT, weights);
@@ -2445,11 +2446,265 @@ module tb_top;
       streams = {streams, " ", stream_file};
     end
     add_check("rate", $sformatf(
-              "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 0.95 --records%s --streams%s",
+              "dv/tb/common/stream_rate.py --core-mhz %0.1f --min-rate 1.0 --records%s --streams%s",
               1.0e6 / (2.0 * real'(core_half_ps)),
               records,
               streams
               ));
+  endtask
+
+  // FUNNEL SHARES
+  // Every enabled hart presents a full group each core cycle, with a trap
+  // record that makes its packer the limit, so its FIFO stays full and the
+  // weighted round robin alone decides the shares. STALL_EN keeps every group.
+  localparam logic [31:0] FUNNEL_WEIGHTS = 32'h0000_003f;  // hart 0 at 15, hart 1 at 3
+  localparam int FUNNEL_CYCLES = 16000;
+  localparam int FUNNEL_STALL_PERCENT = 50;
+  localparam real FUNNEL_TOLERANCE = 2.0;  // percentage points
+  localparam int FUNNEL_MIN_FRAMES = 2000;
+
+  bit count_stalls;
+  longint unsigned stall_cycles[HARTS];
+  longint unsigned counted_cycles;
+
+  always @(posedge clk_core) begin
+    if (count_stalls) begin
+      counted_cycles++;
+      for (int h = 0; h < HARTS; h++) if (stall[h] === 1'b1) stall_cycles[h]++;
+    end
+  end
+
+  function automatic record_queue_t full_group(synth_stream stream);
+    record_queue_t group;
+    group.push_back(stream.block(KIND_BRANCH, 2, rng.chance(50)));
+    group.push_back(stream.block(KIND_BRANCH, 3, rng.chance(50)));
+    group.push_back(stream.trap(8, 3));
+    group.push_back(stream.block(KIND_IJUMP, 3));
+    return group;
+  endfunction
+
+  task automatic test_funnel_weights(logic [7:0] harts);
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    funnel_weight = FUNNEL_WEIGHTS;
+    axi.aw_ready_percent = 100;
+    axi.w_ready_percent = 100;
+    axi.min_latency = 1;
+    axi.max_latency = 4;
+    configure();
+    start_session(1'b0, harts, 1'b1);
+    hold_cores(1'b0);
+
+    count_stalls = 1'b1;
+    for (int cycle = 0; cycle < FUNNEL_CYCLES; cycle++) begin
+      for (int h = 0; h < HARTS; h++)
+      if (harts[h] && cores[h].group_plan.size() < 4) cores[h].push_group(full_group(synth[h]));
+      @(posedge clk_core);
+    end
+    count_stalls = 1'b0;
+    hold_cores(1'b1);
+
+    // Without a full FIFO the shares say nothing about the weights.
+    for (int h = 0; h < HARTS; h++) begin
+      int percent;
+      if (!harts[h]) continue;
+      percent = int'(100 * stall_cycles[h] / counted_cycles);
+      note($sformatf(
+           "hart %0d: stall high in %0d%% of %0d cycles, %0d groups driven",
+           h,
+           percent,
+           counted_cycles,
+           cores[h].groups_driven
+           ));
+      if (percent < FUNNEL_STALL_PERCENT)
+        fail(
+            $sformatf(
+            "hart %0d: stall high in only %0d%% of the cycles, so its FIFO was not full", h, percent
+            ));
+      if (drops[h] != 0) fail($sformatf("hart %0d: %0d groups dropped in stall mode", h, drops[h]));
+      cores[h].group_plan.delete();
+      cores[h].records.delete();
+    end
+
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    add_model_checks(1'b0);
+    add_check("shares", $sformatf(
+              "dv/tb/common/funnel_share.py --trace %ssink.bin --harts 0x%02h --weights 0x%08h --tolerance %0.1f --min-frames %0d",
+              out_dir,
+              harts,
+              FUNNEL_WEIGHTS,
+              FUNNEL_TOLERANCE,
+              FUNNEL_MIN_FRAMES
+              ));
+  endtask
+
+  // FIRST GROUPS OF A SESSION
+  // Every hart presents groups from before its enable, so the first groups
+  // judged after it must already see the session's VA. Harts 0, 1, 4 and 5
+  // loop on one block that a trigger or stop comparator matches only in
+  // canonical form. The others enter an include range and leave it through a
+  // trap whose handler address carries other bits above VA.
+  localparam logic [63:0] LOOP_BLOCK = 64'h0000_0000_8000_0000;
+  localparam logic [63:0] RANGE_BLOCK = 64'h0000_0000_8100_0010;
+  localparam logic [63:0] HANDLER_LOW = 64'h0000_0000_0020_0000;
+  localparam logic [63:0] ABOVE_VA = 64'h458a_b100_0000_0000;
+  localparam int LOOP_GROUPS = 2000;
+  localparam int RANGE_GROUPS = 300;
+  localparam logic [31:0] FIRST_CONTEXT = 32'h1;
+
+  // At VA 39 the handler 0xffffffc000200000 is presented as 0xba754ec000200000.
+  function automatic logic [63:0] presented_handler(int va);
+    logic [63:0] handler = ('1 << (va - 1)) | HANDLER_LOW;
+    return handler ^ (ABOVE_VA & ('1 << va));
+  endfunction
+
+  function automatic void plan_first_groups(int hart);
+    logic [63:0] handler = presented_handler(int'(hart_cfg[hart][6:0]));
+    record_t loop = make_record(LOOP_BLOCK, 3, KIND_BRANCH, LOOP_BLOCK, 1'b1, 0, FIRST_CONTEXT);
+    record_t in_range = make_record(RANGE_BLOCK, 2, KIND_NONE, 0, 1'b0, 0, FIRST_CONTEXT);
+    record_t to_handler = make_record(
+        RANGE_BLOCK + 8, 0, KIND_TRAP, handler, 1'b0, 1, FIRST_CONTEXT, 8
+    );
+    record_t in_handler = make_record(handler, 3, KIND_XRET, RANGE_BLOCK, 1'b0, 1, FIRST_CONTEXT);
+    record_queue_t group;
+    if (hart % 4 < 2) begin
+      group = '{loop, loop};
+      repeat (LOOP_GROUPS) cores[hart].push_group(group);
+    end else begin
+      group = '{in_range, to_handler, in_handler};
+      repeat (RANGE_GROUPS) cores[hart].push_group(group);
+    end
+  endfunction
+
+  task automatic test_first_groups();
+    for (int h = 0; h < hart_count; h++) plan_first_groups(h);
+    sink_size = 32'h0010_0000;
+    random_axi_gaps();
+    configure();
+    for (int h = 0; h < hart_count; h++) write_comparators(h);
+    for (int h = 0; h < hart_count; h++) check_comparators(h);
+    hold_cores(1'b0);
+    core_cycles(64);
+    start_session(1'b0, 8'hff, 1'b1);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    finish_trig_status();
+    report_cases();
+    add_model_checks(1'b0);
+    require_case(CASE_ADDRESS_TRIGGER, 8'h11);
+    require_case(CASE_ADDRESS_STOP, 8'h22);
+    require_case(CASE_INCLUDE, 8'hcc);
+  endtask
+
+  // RESTART PENDING ACROSS A FABRIC RESET
+  // Hart 0 traces nothing in the first session, because its include range is
+  // empty, so the restart of power-on is still pending when a fabric reset
+  // ends that session. The first SYNC of the next session carries it.
+  localparam int RESTART_FIRST_CYCLES = 1500;
+  localparam int RESTART_RESET_CYCLES = 4;  // fabric cycles
+  localparam int RESTART_SECOND_CYCLES = 100;
+  localparam int RESTART_HOLD_CYCLES = 8;  // every presented group decided
+
+  // The model configuration of a session without comparators
+  function automatic string write_plain_cfg(int hart);
+    string path = $sformatf("%scfg%0d.%0d.json", out_dir, hart, session);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return "";
+    end
+    $fwrite(
+        fd,
+        "{\"va\": %0d, \"bmap\": %0d, \"jtc\": %0d, \"ras\": %0d, \"sync_per\": %0d, \"priv\": %0d}\n",
+        hart_cfg[hart][HART_CFG_BMAP_LSB-1:0], hart_cfg[hart][HART_CFG_JTC_LSB-1:HART_CFG_BMAP_LSB],
+        hart_cfg[hart][HART_CFG_RAS_LSB-1:HART_CFG_JTC_LSB],
+        hart_cfg[hart][HART_CFG_PRIV_LSB-1:HART_CFG_RAS_LSB], sync_per,
+        hart_cfg[hart][HART_CFG_PRIV_LSB+:4]);
+    $fclose(fd);
+    return path;
+  endfunction
+
+  // Groups of up to eight instructions and two uninferable records, each
+  // followed by an idle cycle
+  function automatic void plan_every_other_cycle(core_model core);
+    int index = 0;
+    while (index < core.records.size()) begin
+      int size = 0;
+      int instructions = 0;
+      int uninferable = 0;
+      while (index + size < core.records.size() && size < LANES) begin
+        record_t next = core.records[index+size];
+        int extra = is_uninferable(next.kind) ? 1 : 0;
+        if (size > 0 && (instructions + next.count > GROUP_INSTRUCTIONS ||
+                         uninferable + extra > GROUP_UNINFERABLE))
+          break;
+        size++;
+        instructions += next.count;
+        uninferable += extra;
+      end
+      core.group_plan.push_back(size);
+      core.group_plan.push_back(0);
+      index += size;
+    end
+    core.planned = 1'b1;
+  endfunction
+
+  task automatic test_reset_fabric_restart();
+    void'(cores[0].load_retire(retire_path[0], max_records));
+    cover_per_hart = 1'b1;
+    note_priv_filters();
+    plan_every_other_cycle(cores[0]);
+    sink_size = 32'h0010_0000;
+    random_axi_gaps();
+    configure();
+    write_comparators(0);
+    check_comparators(0);
+    start_session(1'b0, 8'h01, 1'b1);
+    hold_cores(1'b0);
+    core_cycles(RESTART_FIRST_CYCLES);
+
+    #(1 + $urandom % (2 * fabric_half_ps));
+    rst_fabric_n = 1'b0;
+    fabric_in_reset = 1'b1;
+    fabric_reset_cycle = core_cycle;
+    fabric_cycles(RESTART_RESET_CYCLES);
+    #(1 + $urandom % (2 * fabric_half_ps));
+    rst_fabric_n = 1'b1;
+    core_cycles(RESTART_SECOND_CYCLES - RESTART_HOLD_CYCLES);
+
+    // The logs change session with no group in flight.
+    hold_cores(1'b1);
+    core_cycles(RESTART_HOLD_CYCLES);
+    fabric_in_reset = 1'b0;
+    compare_earlier[0] = $sformatf(
+        " --earlier %shart0.%0d.rec %shart0.%0d.dec %s",
+        out_dir,
+        session,
+        out_dir,
+        session,
+        cfg_json[0]
+    );
+    session++;
+    hold_cores(1'b0);
+    apb.write(REG_SINK_BASE_LO, SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, SINK_BASE[63:32]);
+    apb.write(REG_SINK_SIZE_LO, sink_size);
+    apb.write(REG_SINK_SIZE_HI, 32'h0000_0000);
+    apb.write(REG_HART_CFG, hart_cfg[0]);
+    cmp_ctrl[0] = '0;
+    cfg_json[0] = write_plain_cfg(0);
+    start_session(1'b0, 8'h01, 1'b1);
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    add_model_checks(1'b1);
   endtask
 
   // COMPARATOR TESTS
@@ -3269,6 +3524,10 @@ module tb_top;
       "axi_wrap_error": test_axi_wrap_error();
       "axi_wrap_reset_core": test_axi_wrap_reset_core();
       "bandwidth_axi": test_bandwidth_axi(24000);
+      "funnel_weights": test_funnel_weights(8'hff);
+      "funnel_weights_two": test_funnel_weights(8'h03);
+      "cmp_first_groups": test_first_groups();
+      "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
       test_programs(max_records);
       "dt_four_per_group": begin
