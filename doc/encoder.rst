@@ -76,12 +76,12 @@ Encoder ports
 port              dir   width  description
 ================  ====  =====  =================================================
 clk_core          in    1      core clock
-rst_core_n        in    1      synchronized core-domain reset
+rst_core_n        in    1      synchronized core reset (``enc_reset_n``)
 rt_*              in           the hart's four retire lanes, as at ``sbt_top``
 mr_*              in           the hart's four memory record lanes, as at ``sbt_top``
 stall             out   1      stall request to the core
 trigger           out   1      comparator trigger, one pulse per matching group
-time_count        in    64     binary timebase from ``sbt_timebase``
+time_count        in    64     binary timebase of the fabric side
 cfg_hart          in    29     HART_CFG of the hart, quasi-static
 cfg_data          in    7      HART_DCFG bits 6:0 of the hart, quasi-static
 cfg_sync_per      in    17     SYNC_PER, quasi-static
@@ -107,8 +107,15 @@ When a STOP is owed, ``enc_idle`` falls within 4 core cycles of
 in the FIFO.
 
 The configuration inputs are held stable by the register file while the
-hart is enabled. The encoder samples them in the cycle its
-``hart_enable`` rises. While ``fabric_reset`` is high the encoder clears
+hart is enabled, but a fabric reset clears them some cycles before
+``fabric_reset`` and the enable fall here, so no unit reads them live.
+The filter keeps its own copy of the VA, the privilege mask and the
+comparator registers, with the addresses in canonical form. The copy
+follows the ports while the enable is low in stages 1 to 3 and holds
+otherwise, so every group judged under an enable sees that session's
+values. The ingress samples the rest when the enable reaches stage 4, and
+the data unit and the back end sample theirs in the cycle ``hart_enable``
+rises and hold them through the drain that follows. While ``fabric_reset`` is high the encoder clears
 its queues, maps and carries, holds ``stall`` low and ignores the retire
 lanes.
 
@@ -453,7 +460,8 @@ fifo_free               registered, then compared with OVF_SPACE into a second
                         cycles late
 evq_take, bq_take       select between two precomputed credit sums, which reach
                         only the credit flops
-cfg_*                   quasi-static, sampled when the enable rises
+cfg_*                   quasi-static, held in the filter from the stage 1
+                        enable and sampled by the ingress at stage 4
 me_push, me_entry       stage 8 flops
 bp_push, bp_data        stage 8 flops
 stall, trigger          flops
@@ -571,9 +579,12 @@ because the encoders' own paths would otherwise hide those of the fabric
 side. A missing netlist stops the run, and the check fails on a negative
 slack or a unit over budget.
 
-Before placement only the clock path groups are checked. The reset
-synchronizers drive every encoder flop without buffers at this stage, so
-the recovery and removal paths are left to the layout.
+Before placement the clock path groups are judged, and hold is judged
+without the input ports, whose hold buffers come at the clock tree step.
+The reset synchronizers drive every flop of their domain without buffers
+at this stage, so the recovery and removal checks and the setup paths
+that leave a synchronizer are printed for reference and judged from
+placement on.
 
 Layout
 ------
@@ -617,15 +628,27 @@ of the flow reads the same constraint.
 =====================  ====================  ====================
 port class             maximum delay         minimum delay
 =====================  ====================  ====================
-boundary input         65% of the period     5% of the period
+boundary input         65% of the period     0
 boundary output        65% of the period     0
 =====================  ====================  ====================
 
 A port that leaves the block keeps the budget of Interface
 specification, section Port timing, in every unit. A gray port of a unit
 takes a maximum delay of 400 ps, 40% of the 1,000 ps gray bound, and
-configuration ports are false paths. The fabric side releases both resets
-through synchronizers, so its reset ports are false paths too.
+configuration ports are false paths. The fabric side holds both reset
+synchronizers and the timebase. Its raw reset inputs are cut only on
+their paths into the synchronizers' flops, so the release of every flop
+that a synchronizer clears is timed as recovery and removal. An encoder
+unit's core reset comes from the fabric side's ``enc_reset_n`` and is a
+boundary input, and ``time_count`` and ``enc_reset_n`` are boundary
+outputs of the fabric side.
+
+Both minimum delays of a boundary are 0. The driver holds its output
+until the clock edge at its own flops, and the receiver takes an input
+that may change from that edge on, so one figure covers the two sides
+and no hold window is left unchecked between them. The difference between
+the two units' insertion is not covered by it, and only the joined
+layout checks it.
 
 The driver's and the receiver's 65% cover the period and leave 30%
 (500 ps) for top-level wire and the difference between the two units'
@@ -641,7 +664,7 @@ front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
 credit select, and ``me_push`` leaves a stage 8 flop. Before the clock
 tree the reference arrival is 0. An input's maximum arrival is then
 0.65 x 1,667 ps = 1,083.6 ps, which leaves 583.4 ps to the capturing flop,
-and its hold arrival is 0.05 x 1,667 ps = 83.4 ps. An output must be
+and its hold arrival is 0. An output must be
 valid 1,083.6 ps before the next edge, at 583.4 ps, and is held from the
 edge at 0. After the clock tree every figure adds the reference leaf's
 insertion at that corner, late for setup and early for hold.
@@ -652,7 +675,7 @@ check                             before CTS   after routing, WC          after 
 reference insertion, late         0            282.8 ps                   170.0 ps
 reference insertion, early        0            267.0 ps                   160.4 ps
 ``evq_take`` setup arrival        1,083.6 ps   1,083.6 ps + late          1,083.6 ps + late
-``evq_take`` hold arrival         83.4 ps      83.4 ps + early            83.4 ps + early
+``evq_take`` hold arrival         0 ps         early                      early
 ``me_push`` setup required        583.4 ps     583.4 ps + late            583.4 ps + late
 ``me_push`` hold required         0 ps         early                      early
 ================================  ===========  =========================  =========================
@@ -661,9 +684,10 @@ The insertion figures are printed by the sign-off check of ``make
 pnr-enc_front``. The capturing flop of ``evq_take`` and the launching flop
 of ``me_push`` hang on the same tree as the reference leaf, so after the
 tree each path keeps its 583.4 ps less the difference between its own
-leaf and the reference leaf. An input's hold margin likewise stays near
-the 83.4 ps it had before the tree, so no input needs a chain of hold
-buffers. Neither routed encoder unit has a hold buffer. Timed from the
+leaf and the reference leaf. An input's hold margin is what its own
+path gives less the difference between its leaf and the reference leaf,
+and the flow adds hold buffers where that falls short, at the clock tree
+step. Timed from the
 ideal edge instead, every boundary input would need about 300 ps of hold
 buffers (Design review, R23 to R25).
 
@@ -677,10 +701,11 @@ The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
 * Routing goes up to M5. M6 and M7 are left to the parent's power stripes
   and wires over the block.
 * Hold is repaired by the flow's own step with its default buffer limit.
-* Pin regions (``syn/blocks/pin_regions.tcl``) put the retire inputs on
-  the left and bottom edges, the configuration and controls on the top
-  edge and the outputs on the right edge, so that the front end's outputs
-  face the back end's inputs.
+* Pin regions (``syn/blocks/pin_regions.tcl``) put the retire and memory
+  record inputs on the left and bottom edges, the configuration and
+  controls on the top edge and the outputs and ``dq_take`` on the right
+  edge, so that the front end's outputs face the data unit's and the back
+  end's inputs.
 
 The back end has a floorplan of its own (``syn/blocks/sbt_enc_back/``) at
 30% utilization. Its sixteen register files block M1 to M4 and the block
@@ -704,6 +729,7 @@ stretch 6 um clear of them. No input pin faces a macro.
 pins                                        edge
 ==========================================  ====================================
 ``me_*``, ``bp_push``                       left
+``dp_*`` (``dp_take`` too), ``data_idle``   left
 low half of ``bp_data``                     left
 high half of ``bp_data``                    bottom, left of the macro row
 ``cfg_*``, ``hart_enable``                  top, left of the macro row

@@ -342,7 +342,10 @@ bring-up that writes the sink registers, HART_CFG and SYNC_PER and then
 sets EN traces them all. HART_EN is written only to leave harts out. When
 its enable rises, the encoder samples HART_CFG[h], HART_DCFG[h], its
 comparator registers, SYNC_PER, STALL_LIMIT and OVF_SPACE, and its first
-traced record starts with a SYNC of reason enable.
+traced record starts with a SYNC of reason enable. It keeps these values
+until every group presented while it was enabled has been judged, so a
+fabric reset that clears the registers before the encoder sees its enable
+fall does not change how those groups are filtered or encoded.
 
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
 the session. A write with FLUSH set never starts a session, whatever EN
@@ -602,7 +605,7 @@ Encoder FIFO writes
 
 Each encoder writes up to one 64-bit word a core cycle into its hart's
 FIFO with ``fifo_wr_valid``, ``fifo_wr_data`` and ``fifo_wr_entry``. It
-also drives ``back_idle``, which lets the FIFO leave its macro unwritten
+also drives ``back_idle``, which lets the FIFO leave its macros unwritten
 while the hart has nothing to send.
 
 ==========  ================  =============================================
@@ -613,7 +616,7 @@ back_idle   encoder to FIFO   every queue is empty and the back end, the
                               registered
 ==========  ================  =============================================
 
-The FIFO registers ``back_idle`` and stores into its macro only while that
+The FIFO registers ``back_idle`` and stores into its macros only while that
 copy is low, so ``fifo_wr_valid`` must be low in every cycle that follows a
 cycle with ``back_idle`` high. The encoder keeps a margin on both sides.
 ``back_idle`` falls at least 8 cycles before the first word of an admitted
@@ -623,7 +626,7 @@ first word that holds a data packet of that write follows at least 14
 cycles after the write, so the margin to that word is at least 11 cycles
 after the FIFO's copy has fallen. A hart
 that is disabled, filtered or waiting for its start comparator therefore
-leaves the macro unwritten.
+leaves the macros unwritten.
 
 Frames and segments
 -------------------
@@ -646,7 +649,9 @@ with a SYNC header, a decoder skips a flagged frame whose first byte is
 PAD. Within one hart, frames reach the sink in stream order, and none is
 lost or repeated. The interleaving of harts is free, within the weighted
 round robin: each hart in turn, from hart 0 upward, sends up to its weight
-plus one frames that are ready, one frame a cycle.
+plus one frames that are ready, one frame a cycle. A FIFO that holds whole
+frames offers one every cycle, so a busy hart's turn lasts its weight plus
+one frames and the shares of busy harts follow their weights plus one.
 
 On-chip buffer sink
 -------------------
@@ -780,7 +785,7 @@ hart with identical logic.
      - core to fabric
      - gray bus
      - ``make formal-fifo``
-   * - FIFO read pointer (``sbt_fifo_rd_gray``)
+   * - FIFO read pointer in frames (``sbt_fifo_rd_gray``)
      - fabric to core
      - gray bus
      - ``make formal-fifo``
