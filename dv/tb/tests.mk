@@ -46,6 +46,15 @@ enc_filter_syscall_SET := priv=1 sync_per=16 bmap=2 ovf_space=8 max_records=6000
 enc_sync_per_max_PROGS := branch_dense
 enc_sync_per_max_SET := va=48 bmap=1 jtc=0 ras=0 sync_per=65536 stall_en=1 stall_limit=65535 \
   max_cycles=600000
+# A session cut by a fabric reset while the cfg_* ports already read reset
+# values, then a new session. In the _empty variant the first session's
+# include range is written backwards, so it traces nothing.
+enc_cfg_hold_PROGS := interp_switch
+enc_cfg_hold_CFG := enc_cfg_hold
+enc_cfg_hold_SET := cmp_addr:0=&main cmp_addr:1=&main+0x176 cmp_addr:2=@2500 max_records=6000
+enc_cfg_hold_empty_PROGS := recur_fib
+enc_cfg_hold_empty_CFG := enc_cfg_hold_empty
+enc_cfg_hold_empty_SET := cmp_addr:0=&fib cmp_addr:1=&fib/end cmp_addr:2=&fib max_records=6000
 
 all_programs_PROGS := $(MEASURED)
 all_programs_SET := 0.va=39 1.va=57 2.va=64 3.bmap=1 4.bmap=7 5.jtc=4 5.ras=5 6.jtc=8 6.ras=0 \

@@ -25,6 +25,7 @@ module sbt_tb_enc_fifo (
   longint unsigned drained;
   longint unsigned drained_seen[CROSSING_CYCLES];
   longint unsigned full_cycles;
+  longint unsigned cleared_writes;
   rand_source rng;
 
   int seed = 1;
@@ -42,6 +43,8 @@ module sbt_tb_enc_fifo (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back_idle_seen <= 1'b1;
+    end else if (clear) begin
+      back_idle_seen <= 1'b1;
     end else begin
       if (wr_valid === 1'b1 && back_idle_seen !== 1'b0)
         fail("FIFO write while back_idle of the cycle before was high");
@@ -57,10 +60,13 @@ module sbt_tb_enc_fifo (
       for (int i = 0; i < CROSSING_CYCLES; i++) drained_seen[i] <= 0;
       free <= 8'(DEPTH);
     end else if (clear) begin
+      // Both halves are held in reset, so the free count reads 0 and a word
+      // offered meanwhile is lost with the rest of the FIFO.
+      if (wr_valid === 1'b1) cleared_writes++;
       written <= 0;
       drained <= 0;
       for (int i = 0; i < CROSSING_CYCLES; i++) drained_seen[i] <= 0;
-      free <= 8'(DEPTH);
+      free <= 8'd0;
     end else begin
       longint unsigned written_next;
       longint unsigned drained_next;
@@ -104,13 +110,18 @@ module sbt_tb_enc_fifo (
   // SINK IMAGE
   // Frames go into 512-byte segments of 31 data frames and an index frame,
   // as the funnel would write them for a single hart 0.
-  function int write_image(string path);
+  // A count below the stream's length writes only its first words.
+  function int write_image(string path, int count = -1);
     int fd;
     int frames;
     int segments;
     logic [127:0] index_frame;
     int slot;
 
+    while (count >= 0 && words.size() > count) begin
+      void'(words.pop_back());
+      void'(entries.pop_back());
+    end
     if (words.size() % 2 != 0) begin
       fail($sformatf("stream of %0d words ends inside a frame", words.size()));
       words.push_back('0);

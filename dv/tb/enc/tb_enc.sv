@@ -106,6 +106,19 @@ module tb_enc;
     end
   end
 
+  // SESSION CONFIGURATION
+  // The values driven when the enable last rose. The checks below hold the
+  // encoder to them, because the cfg_* ports may already show the register
+  // file's reset values while the hart is still enabled.
+  logic [28:0] session_hart = '0;
+  logic [15:0] session_stall_limit = '1;
+  logic [15:0] session_cmp_ctrl = '0;
+
+  function automatic bit has_trigger(logic [15:0] ctrl);
+    for (int i = 0; i < 6; i++) if (ctrl[2*i+:2] == 2'd3) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // OUTPUT CHECKS
   int stall_run;
   int longest_stall_run;
@@ -113,24 +126,54 @@ module tb_enc;
 
   always @(posedge clk_core) begin
     if (rst_core_n === 1'b1) begin
-      if (trigger !== 1'b0) fail("trigger is not low");
-      if ($isunknown({stall, fifo_wr_valid, enc_idle, back_idle}))
+      if (trigger !== 1'b0 && !has_trigger(session_cmp_ctrl))
+        fail("trigger pulsed with no trigger comparator programmed");
+      if ($isunknown({stall, fifo_wr_valid, enc_idle, back_idle, trigger}))
         fail("unknown encoder control output");
       if (stall === 1'b1) begin
         stall_run++;
         if (stall_run > longest_stall_run) longest_stall_run = stall_run;
-        if (cfg_hart[28] !== 1'b1) fail("stall raised with STALL_EN clear");
-        if (stall_run > int'(cfg_stall_limit))
-          fail($sformatf("stall high for %0d cycles, limit %0d", stall_run, cfg_stall_limit));
+        if (session_hart[28] !== 1'b1) fail("stall raised with STALL_EN clear");
+        if (stall_run > int'(session_stall_limit))
+          fail($sformatf("stall high for %0d cycles, limit %0d", stall_run, session_stall_limit));
         if (fabric_reset) fail("stall raised during the fabric reset");
       end else begin
-        if (stall_run == int'(cfg_stall_limit)) stall_limit_hits++;
+        if (stall_run == int'(session_stall_limit)) stall_limit_hits++;
         stall_run = 0;
       end
     end else begin
       stall_run = 0;
     end
   end
+
+  // TRIGGER PULSES
+  // The falling edge holds the value that the next rising edge samples, so a
+  // pulse seen there belongs to cycle core_cycle + 1.
+  longint unsigned trigger_cycles[$];
+  int trigger_session;
+
+  always @(negedge clk_core) begin
+    if (rst_core_n === 1'b1 && trigger === 1'b1) begin
+      if (trigger_session != session) begin
+        trigger_cycles.delete();
+        trigger_session = session;
+      end
+      trigger_cycles.push_back(core_cycle + 1);
+    end
+  end
+
+  function automatic string write_triggers();
+    string path = $sformatf("%shart0.%0d.trg", out_dir, session);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return "";
+    end
+    if (trigger_session == session)
+      foreach (trigger_cycles[i]) $fwrite(fd, "%0d\n", trigger_cycles[i]);
+    $fclose(fd);
+    return path;
+  endfunction
 
   // IDLE AFTER A DISABLE
   // From the fifth cycle of a disable, a high enc_idle means that the STOP
@@ -169,6 +212,11 @@ module tb_enc;
   task automatic set_enable(bit value);
     @(negedge clk_core);
     hart_enable = value;
+    if (value) begin
+      session_hart = cfg_hart;
+      session_stall_limit = cfg_stall_limit;
+      session_cmp_ctrl = cfg_cmp_ctrl;
+    end
   endtask
 
   // Disable the hart, let the stop marker and padding out, and write the
@@ -1106,6 +1154,259 @@ module tb_enc;
   logic [63:0] ctx_value = '0;
   logic [63:0] ctx_mask = '0;
   logic [15:0] cmp_ctrl = '0;
+  logic [6:0] data_cfg = '0;
+
+  // Comparator k of hart 0 sits in bits 64k and up of cfg_cmp_addr, and
+  // context comparator k in bits 32k and up of the context ports.
+  function automatic void read_comparators();
+    logic [63:0] address;
+    logic [31:0] word;
+    for (int k = 0; k < 4; k++)
+    if ($value$plusargs($sformatf("cmp_addr0_%0d=%%h", k), address)) cmp_addr[64*k+:64] = address;
+    for (int k = 0; k < 2; k++) begin
+      if ($value$plusargs($sformatf("ctx_value0_%0d=%%h", k), word)) ctx_value[32*k+:32] = word;
+      if ($value$plusargs($sformatf("ctx_mask0_%0d=%%h", k), word)) ctx_mask[32*k+:32] = word;
+    end
+    void'($value$plusargs("cmp_ctrl0=%h", cmp_ctrl));
+  endfunction
+
+  // CONFIGURATION HELD THROUGH A FABRIC RESET
+  // A fabric reset clears the register file at once, while the encoder sees
+  // fabric_reset and its enable fall only after their synchronizers. The
+  // cfg_* ports therefore show reset values to an enabled encoder for as
+  // long as an enable change may take, 4 fabric cycles and then 32 core
+  // cycles, counted here at the nominal fabric clock.
+  localparam int FABRIC_HALF_PS = 1250;
+  localparam int CROSSING_CYCLES = (8 * FABRIC_HALF_PS + 2 * CORE_HALF_PS - 1) /
+      (2 * CORE_HALF_PS) + 32;
+  localparam int QUIET_CYCLES = 8;  // last group's trigger pulse ahead of the reset
+  localparam logic [28:0] HART_CFG_RESET = 29'h0f00_1040;
+  localparam int SYNC_ENABLE = 'h15;
+  localparam int SYNC_RESTART = 'h55;
+
+  task automatic clear_registers();
+    @(negedge clk_core);
+    cfg_hart = HART_CFG_RESET;
+    cfg_data = '0;
+    cfg_sync_per = 17'd4096;
+    cfg_stall_limit = 16'd1024;
+    cfg_ovf_space = 8'd32;
+    cfg_cmp_addr = '0;
+    cfg_ctx_value = '0;
+    cfg_ctx_mask = '0;
+    cfg_cmp_ctrl = '0;
+  endtask
+
+  // One register a transfer, two fabric cycles apart
+  task automatic next_transfer();
+    repeat (3) @(negedge clk_core);
+  endtask
+
+  task automatic write_registers(logic [255:0] addresses);
+    next_transfer();
+    cfg_hart = hart_cfg[28:0];
+    next_transfer();
+    cfg_data = data_cfg;
+    next_transfer();
+    cfg_sync_per = 17'(sync_per);
+    next_transfer();
+    cfg_stall_limit = 16'(stall_limit);
+    next_transfer();
+    cfg_ovf_space = 8'(ovf_space);
+    for (int half = 0; half < 8; half++) begin
+      next_transfer();
+      cfg_cmp_addr[32*half+:32] = addresses[32*half+:32];
+    end
+    for (int k = 0; k < 2; k++) begin
+      next_transfer();
+      cfg_ctx_value[32*k+:32] = ctx_value[32*k+:32];
+      next_transfer();
+      cfg_ctx_mask[32*k+:32] = ctx_mask[32*k+:32];
+    end
+    next_transfer();
+    cfg_cmp_ctrl = cmp_ctrl;
+  endtask
+
+  // The model's configuration of a session, from the values on the ports
+  function automatic string write_model_cfg(int number);
+    string path = $sformatf("%scfg.%0d.json", out_dir, number);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return "";
+    end
+    $fwrite(fd, "{\"va\": %0d, \"bmap\": %0d, \"jtc\": %0d, \"ras\": %0d, \"sync_per\": %0d",
+            cfg_hart[6:0], cfg_hart[12:7], cfg_hart[17:13], cfg_hart[23:18], cfg_sync_per);
+    $fwrite(fd, ", \"priv\": %0d, \"data_mode\": %0d, \"data_table\": %0d", cfg_hart[27:24],
+            cfg_data[1:0], cfg_data[6:2]);
+    $fwrite(fd, ", \"cmp_addr\": [%0d, %0d, %0d, %0d]", cfg_cmp_addr[63:0], cfg_cmp_addr[127:64],
+            cfg_cmp_addr[191:128], cfg_cmp_addr[255:192]);
+    $fwrite(fd, ", \"cmp_action\": [%0d, %0d, %0d, %0d]", cfg_cmp_ctrl[1:0], cfg_cmp_ctrl[3:2],
+            cfg_cmp_ctrl[5:4], cfg_cmp_ctrl[7:6]);
+    $fwrite(fd, ", \"ctx_value\": [%0d, %0d], \"ctx_mask\": [%0d, %0d]", cfg_ctx_value[31:0],
+            cfg_ctx_value[63:32], cfg_ctx_mask[31:0], cfg_ctx_mask[63:32]);
+    $fwrite(fd, ", \"ctx_action\": [%0d, %0d], \"range_mode\": [%0d, %0d]}\n", cfg_cmp_ctrl[9:8],
+            cfg_cmp_ctrl[11:10], cfg_cmp_ctrl[13:12], cfg_cmp_ctrl[15:14]);
+    $fclose(fd);
+    return path;
+  endfunction
+
+  // First byte of the captured stream that is not PAD
+  function automatic int first_header();
+    foreach (fifo.words[w]) begin
+      for (int b = 0; b < 8; b++) begin
+        if (fifo.words[w][8*b+:8] != 8'h00) return int'(fifo.words[w][8*b+:8]);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The ingress logs no restart for a session that a fabric reset opened.
+  // When the restart SYNC of the last core reset is still owed, the model
+  // gets a copy of the log with the restart ahead of every line. The
+  // session number moves on first, so that the monitor closes the log.
+  task automatic owed_restart_log(input longint unsigned cycle, output string path);
+    int number = session;
+    string source_path = $sformatf("%shart0.%0d.dec", out_dir, number);
+    string line;
+    int source;
+    int fd;
+    path = $sformatf("%shart0.%0d.restart.dec", out_dir, number);
+    session++;
+    wait_cycles(2);
+    source = $fopen(source_path, "r");
+    fd = $fopen(path, "w");
+    if (source == 0 || fd == 0) begin
+      fail($sformatf("cannot copy %s to %s", source_path, path));
+      return;
+    end
+    $fwrite(fd, "%0d R\n", cycle);
+    while ($fgets(line, source) > 0) $fwrite(fd, "%s", line);
+    $fclose(source);
+    $fclose(fd);
+  endtask
+
+  // A session with a non-default configuration is cut by a fabric reset
+  // while busy, and a second one is started after it. With empty set, pair
+  // 0 holds its range backwards in the first session, so nothing is traced
+  // and the restart SYNC of the core reset is still owed to the second one.
+  task automatic test_cfg_hold(bit empty);
+    logic [255:0] first_addresses = cmp_addr;
+    longint unsigned reset_cycle;
+    longint unsigned drops_before;
+    string first_cfg;
+    string second_cfg;
+    string decisions;
+    string triggers;
+    int first_cycles;
+    int first_words;
+    int header;
+    if (cmp_ctrl[13:12] != 2'd2 || !has_trigger(cmp_ctrl))
+      fail("hold test expects an include range on pair 0 and a trigger comparator");
+    if (empty) begin
+      first_addresses[63:0]   = cmp_addr[127:64];
+      first_addresses[127:64] = cmp_addr[63:0];
+    end
+    @(negedge clk_core);
+    cfg_cmp_addr = first_addresses;
+    first_cfg = write_model_cfg(0);
+    void'(core.load_retire(retire_path, max_records));
+
+    // The load stays below the drain rate, because a drop still open at the
+    // fabric reset would leave the next session's first SYNC unspecified.
+    core.bubble_percent = rng.between(30, 50);
+    fifo.drain_percent  = rng.between(80, 100);
+    set_enable(1'b1);
+    first_cycles = rng.between(1000, 1600);
+    repeat (first_cycles) begin
+      if (rng.chance(2)) fifo.drain_percent = rng.between(80, 100);
+      @(posedge clk_core);
+    end
+    if (core.finished()) fail("program ended before the fabric reset");
+    fifo.drain_percent = 100;
+    while (in_drop[0] && !core.finished()) @(posedge clk_core);
+    drops_before = drops[0];
+
+    // REGISTER RESET
+    clear_registers();
+    note(
+        $sformatf(
+        "registers at reset values from cycle %0d, %0d words written", core_cycle, fifo.words.size()
+        ));
+    wait_cycles(CROSSING_CYCLES - QUIET_CYCLES);
+    core.hold = 1'b1;
+    wait_cycles(QUIET_CYCLES);
+    @(negedge clk_core);
+    fabric_reset = 1'b1;
+    fabric_in_reset = 1'b1;
+    fifo_clear = 1'b1;
+    reset_cycle = core_cycle;
+    first_words = fifo.words.size() - fifo.words.size() % 2;
+    if (drops[0] != drops_before) fail("groups dropped while the registers read reset values");
+    wait_cycles(rng.between(0, 2));
+    set_enable(1'b0);
+    wait_cycles(rng.between(8, 30));
+
+    // FIRST SESSION, UP TO THE RESET
+    header = first_header();
+    note($sformatf(
+         "%0d words before the fabric reset, %0d words offered during it",
+         first_words,
+         fifo.cleared_writes
+         ));
+    if (empty && first_words != 0)
+      fail($sformatf("%0d words written while the include range was empty", first_words));
+    if (!empty && header != SYNC_RESTART)
+      fail($sformatf("first session opens with 0x%02h, expected a restart SYNC", header));
+    if (presented_cycles[0].size() != 0) fail("groups left undecided at the fabric reset");
+    void'(fifo.write_image({out_dir, "sink.0.bin"}, first_words));
+    add_check("compare_before_reset", $sformatf(
+              "model/sbt_model.py compare --records %shart0.0.rec --decisions %shart0.0.dec --cfg %s --trace %ssink.0.bin --hart 0 --full --triggers %s",
+              out_dir,
+              out_dir,
+              first_cfg,
+              out_dir,
+              write_triggers()
+              ));
+    fifo.discard();
+    session++;
+
+    // SECOND SESSION
+    @(negedge clk_core);
+    fabric_reset = 1'b0;
+    fabric_in_reset = 1'b0;
+    wait_cycles(20);
+    @(negedge clk_core);
+    fifo_clear = 1'b0;
+    write_registers(cmp_addr);
+    second_cfg = write_model_cfg(1);
+    set_enable(1'b1);
+    core.hold = 1'b0;
+    while (!core.finished()) begin
+      if (rng.chance(2)) fifo.drain_percent = rng.between(80, 100);
+      @(posedge clk_core);
+    end
+    drain_and_close();
+    header = first_header();
+    if (header != (empty ? SYNC_RESTART : SYNC_ENABLE))
+      fail($sformatf(
+           "second session opens with 0x%02h, expected a SYNC of reason %s",
+           header,
+           empty ? "restart" : "enable"
+           ));
+    add_hart_checks(0, second_cfg, "", elf_path, commits_path, core.session_skip, COVER_NONE, 1'b0);
+    triggers  = write_triggers();
+    decisions = $sformatf("%shart0.1.dec", out_dir);
+    if (empty) owed_restart_log(reset_cycle, decisions);
+    add_check("compare_after_reset", $sformatf(
+              "model/sbt_model.py compare --records %shart0.1.rec --decisions %s --cfg %s --trace %ssink.bin --hart 0 --triggers %s",
+              out_dir,
+              decisions,
+              second_cfg,
+              out_dir,
+              triggers
+              ));
+  endtask
 
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -1115,10 +1416,7 @@ module tb_enc;
     void'($value$plusargs("sync_per=%d", sync_per));
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("ovf_space=%d", ovf_space));
-    void'($value$plusargs("cmp_addr=%h", cmp_addr));
-    void'($value$plusargs("ctx_value=%h", ctx_value));
-    void'($value$plusargs("ctx_mask=%h", ctx_mask));
-    void'($value$plusargs("cmp_ctrl=%h", cmp_ctrl));
+    read_comparators();
     void'($value$plusargs("max_records=%d", max_records));
     void'($value$plusargs("retire0=%s", retire_path));
     void'($value$plusargs("elf0=%s", elf_path));
@@ -1147,8 +1445,8 @@ module tb_enc;
     hart_enable = 1'b0;
     fifo_clear = 1'b0;
     cfg_hart = hart_cfg[28:0];
-    cfg_data = '0;
-    void'($value$plusargs("cfg_data0=%h", cfg_data));
+    void'($value$plusargs("cfg_data0=%h", data_cfg));
+    cfg_data = data_cfg;
     cfg_sync_per = 17'(sync_per);
     cfg_stall_limit = 16'(stall_limit);
     cfg_ovf_space = 8'(ovf_space);
@@ -1186,6 +1484,8 @@ module tb_enc;
       "enc_barrier_full": test_barrier_full();
       "enc_multi_pass": test_multi_pass();
       "enc_filter_syscall": test_filter_syscall();
+      "enc_cfg_hold": test_cfg_hold(1'b0);
+      "enc_cfg_hold_empty": test_cfg_hold(1'b1);
       default: fail($sformatf("unknown test %s", test));
     endcase
 
