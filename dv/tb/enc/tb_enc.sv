@@ -1299,6 +1299,7 @@ module tb_enc;
     string decisions;
     string triggers;
     int first_cycles;
+    int waited;
     int first_words;
     int header;
     if (cmp_ctrl[13:12] != 2'd2 || !has_trigger(cmp_ctrl))
@@ -1327,8 +1328,22 @@ module tb_enc;
     while (in_drop[0] && !core.finished()) @(posedge clk_core);
     drops_before = drops[0];
 
+    // BACKLOG
+    // The FIFO is held full for a while, so that the back end and the data
+    // unit still work through groups of the session after the registers
+    // clear.
+    fifo.hold = 1'b1;
+    waited = 0;
+    while (fifo_free != 8'd0 && waited < 2000) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    if (fifo_free != 8'd0) fail("FIFO not full after 2000 cycles held");
+    wait_cycles(rng.between(10, 20));
+
     // REGISTER RESET
     clear_registers();
+    fifo.hold = 1'b0;
     note(
         $sformatf(
         "registers at reset values from cycle %0d, %0d words written", core_cycle, fifo.words.size()
