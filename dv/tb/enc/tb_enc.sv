@@ -1292,13 +1292,16 @@ module tb_enc;
   // and the restart SYNC of the core reset is still owed to the second one.
   task automatic test_cfg_hold(bit empty);
     logic [255:0] first_addresses = cmp_addr;
-    longint unsigned reset_cycle;
     longint unsigned drops_before;
+    longint unsigned restart_cycle;
+    int reset_cycle;
     string first_cfg;
     string second_cfg;
     string decisions;
     string triggers;
     int first_cycles;
+    int lead;
+    int enable_cycle;
     int waited;
     int first_words;
     int header;
@@ -1342,24 +1345,36 @@ module tb_enc;
     wait_cycles(rng.between(10, 20));
 
     // REGISTER RESET
+    // The two levels cross on their own synchronizers, so either can reach
+    // the encoder first. The later one arrives CROSSING_CYCLES after the
+    // registers clear, and with the enable first the encoder drains its
+    // stop marker under the reset values.
+    lead = rng.between(-2, 12);
+    enable_cycle = lead > 0 ? CROSSING_CYCLES - lead : CROSSING_CYCLES;
+    reset_cycle = lead < 0 ? CROSSING_CYCLES + lead : CROSSING_CYCLES;
     clear_registers();
     fifo.hold = 1'b0;
-    note(
-        $sformatf(
-        "registers at reset values from cycle %0d, %0d words written", core_cycle, fifo.words.size()
-        ));
-    wait_cycles(CROSSING_CYCLES - QUIET_CYCLES);
-    core.hold = 1'b1;
-    wait_cycles(QUIET_CYCLES);
-    @(negedge clk_core);
-    fabric_reset = 1'b1;
-    fabric_in_reset = 1'b1;
-    fifo_clear = 1'b1;
-    reset_cycle = core_cycle;
-    first_words = fifo.words.size() - fifo.words.size() % 2;
-    if (drops[0] != drops_before) fail("groups dropped while the registers read reset values");
-    wait_cycles(rng.between(0, 2));
-    set_enable(1'b0);
+    note($sformatf(
+         "registers at reset values from cycle %0d, %0d words written, enable falls %0d cycles and fabric_reset rises %0d cycles later",
+         core_cycle,
+         fifo.words.size(),
+         enable_cycle,
+         reset_cycle
+         ));
+    for (int cycle = 1; cycle <= CROSSING_CYCLES; cycle++) begin
+      @(negedge clk_core);
+      if (cycle == (enable_cycle < reset_cycle ? enable_cycle : reset_cycle) - QUIET_CYCLES)
+        core.hold = 1'b1;
+      if (cycle == enable_cycle) hart_enable = 1'b0;
+      if (cycle == reset_cycle) begin
+        fabric_reset = 1'b1;
+        fabric_in_reset = 1'b1;
+        fifo_clear = 1'b1;
+        first_words = fifo.words.size() - fifo.words.size() % 2;
+        if (drops[0] != drops_before) fail("groups dropped while the registers read reset values");
+      end
+    end
+    restart_cycle = core_cycle;
     wait_cycles(rng.between(8, 30));
 
     // FIRST SESSION, UP TO THE RESET
@@ -1412,7 +1427,7 @@ module tb_enc;
     add_hart_checks(0, second_cfg, "", elf_path, commits_path, core.session_skip, COVER_NONE, 1'b0);
     triggers  = write_triggers();
     decisions = $sformatf("%shart0.1.dec", out_dir);
-    if (empty) owed_restart_log(reset_cycle, decisions);
+    if (empty) owed_restart_log(restart_cycle, decisions);
     add_check("compare_after_reset", $sformatf(
               "model/sbt_model.py compare --records %shart0.1.rec --decisions %s --cfg %s --trace %ssink.bin --hart 0 --triggers %s",
               out_dir,
