@@ -1300,6 +1300,7 @@ module tb_enc;
     string decisions;
     string triggers;
     int first_cycles;
+    bit backlog;
     int lead;
     int enable_cycle;
     int waited;
@@ -1332,32 +1333,37 @@ module tb_enc;
     drops_before = drops[0];
 
     // BACKLOG
-    // The FIFO is held full for a while, so that the back end and the data
-    // unit still work through groups of the session after the registers
-    // clear.
-    fifo.hold = 1'b1;
-    waited = 0;
-    while (fifo_free != 8'd0 && waited < 2000) begin
-      @(posedge clk_core);
-      waited++;
+    // In half of the seeds the FIFO is held full for a while, so that the
+    // back end and the data unit still work through groups of the session
+    // after the registers clear. In the others the queues are nearly empty,
+    // so that a stop marker can drain before the fabric reset.
+    backlog = rng.chance(50);
+    if (backlog) begin
+      fifo.hold = 1'b1;
+      waited = 0;
+      while (fifo_free != 8'd0 && waited < 2000) begin
+        @(posedge clk_core);
+        waited++;
+      end
+      if (fifo_free != 8'd0) fail("FIFO not full after 2000 cycles held");
+      wait_cycles(rng.between(10, 20));
     end
-    if (fifo_free != 8'd0) fail("FIFO not full after 2000 cycles held");
-    wait_cycles(rng.between(10, 20));
 
     // REGISTER RESET
     // The two levels cross on their own synchronizers, so either can reach
     // the encoder first. The later one arrives CROSSING_CYCLES after the
-    // registers clear, and with the enable first the encoder drains its
-    // stop marker under the reset values.
-    lead = rng.between(-2, 12);
+    // registers clear. With the enable up to 16 cycles ahead, the encoder
+    // drains its stop marker under the reset values.
+    lead = rng.between(-2, 16);
     enable_cycle = lead > 0 ? CROSSING_CYCLES - lead : CROSSING_CYCLES;
     reset_cycle = lead < 0 ? CROSSING_CYCLES + lead : CROSSING_CYCLES;
     clear_registers();
     fifo.hold = 1'b0;
     note($sformatf(
-         "registers at reset values from cycle %0d, %0d words written, enable falls %0d cycles and fabric_reset rises %0d cycles later",
+         "registers at reset values from cycle %0d, %0d words written, %s, enable falls %0d cycles and fabric_reset rises %0d cycles later",
          core_cycle,
          fifo.words.size(),
+         backlog ? "FIFO held full" : "queues nearly empty",
          enable_cycle,
          reset_cycle
          ));
