@@ -1333,11 +1333,11 @@ module tb_enc;
     drops_before = drops[0];
 
     // BACKLOG
-    // In half of the seeds the FIFO is held full for a while, so that the
-    // back end and the data unit still work through groups of the session
-    // after the registers clear. In the others the queues are nearly empty,
-    // so that a stop marker can drain before the fabric reset.
-    backlog = rng.chance(50);
+    // In half of the traced seeds the FIFO is held full for a while, so
+    // that the back end and the data unit still work through groups of the
+    // session after the registers clear. In the others the queues are
+    // nearly empty, so that a stop marker can drain before the fabric reset.
+    backlog = !empty && rng.chance(50);
     if (backlog) begin
       fifo.hold = 1'b1;
       waited = 0;
