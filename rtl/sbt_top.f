@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/lib/sim/fakeregfile_128x64.v
 rtl/lib/sim/fakeregfile_64x64.v
 rtl/lib/sim/fakeram_256x128.v
 rtl/lib/sbt_sync_cell.v

@@ -32,12 +32,12 @@ module sbt_enc_fifo (
   parameter ADDR_W = SBT_FIFO_PTR_W;
   parameter OVF_W = SBT_FAB_OVF_COUNT_W;  // narrower only for the proof
 
-  localparam PTR_W = ADDR_W + 1;
+  localparam PTR_W = ADDR_W + 1;  // words and the wrap bit
+  localparam FRAME_PTR_W = ADDR_W;  // frames and the wrap bit
   localparam FLAGS = 1 << (ADDR_W - 1);
   localparam [PTR_W-1:0] DEPTH = 1 << ADDR_W;
-  localparam RAM_ADDR_W = SBT_FIFO_PTR_W;
-  localparam STAGE_W = 3;
-  localparam [STAGE_W-1:0] STAGE_WORDS = 3'd4;
+  localparam BANK_ADDR_W = ADDR_W - 1;
+  localparam RAM_ADDR_W = SBT_FIFO_PTR_W - 1;
 
   // CORE SIDE
   input wire clk_core;
@@ -69,7 +69,8 @@ module sbt_enc_fifo (
   wire                       sbt_fifo_wr_active;
   wire                       sbt_fifo_wr_enable_sync;
   wire                       sbt_fifo_wr_enable;
-  wire [          PTR_W-1:0] sbt_fifo_wr_rd_gray;
+  wire [    FRAME_PTR_W-1:0] sbt_fifo_wr_rd_gray;
+  wire [    FRAME_PTR_W-1:0] sbt_fifo_wr_rd_frame;
   reg  [          PTR_W-1:0] sbt_fifo_wr_rd_ptr;
   reg  [          PTR_W-1:0] sbt_fifo_wr_ptr;
   reg  [          PTR_W-1:0] sbt_fifo_wr_gray;
@@ -80,11 +81,13 @@ module sbt_enc_fifo (
   reg                        sbt_fifo_wr_back_idle;  // back_idle a cycle late
   wire                       sbt_fifo_wr_open;
   wire                       sbt_fifo_wr_store;
+  wire                       sbt_fifo_wr_store_even;
+  wire                       sbt_fifo_wr_store_odd;
   wire                       sbt_fifo_wr_accept;
   wire                       sbt_fifo_wr_drained;
   wire [          PTR_W-1:0] sbt_fifo_wr_rd_bin;
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_bin;
-  wire [          PTR_W-1:0] sbt_fifo_rd_next;
+  wire [    FRAME_PTR_W-1:0] sbt_fifo_rd_next;
   wire [          OVF_W-1:0] sbt_fifo_rd_ovf_bin;
   wire [          PTR_W-1:0] sbt_fifo_wr_free_words;
   reg  [          PTR_W-1:0] sbt_fifo_wr_ptr_plus1;
@@ -114,25 +117,27 @@ module sbt_enc_fifo (
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_gray;
   wire [          OVF_W-1:0] sbt_fifo_rd_ovf_gray;
   reg  [          OVF_W-1:0] sbt_fifo_rd_ovf_gray_s3;
-  reg  [          PTR_W-1:0] sbt_fifo_rd_wr_ptr;
-  reg  [          PTR_W-1:0] sbt_fifo_rd_ptr;
-  reg  [          PTR_W-1:0] sbt_fifo_rd_gray;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [          PTR_W-1:0] sbt_fifo_rd_wr_ptr;  // words, of which only whole frames are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [    FRAME_PTR_W-1:0] sbt_fifo_rd_ptr;
+  reg  [    FRAME_PTR_W-1:0] sbt_fifo_rd_gray;
   reg                        sbt_fifo_rd_en_req;
-  reg  [        STAGE_W-1:0] sbt_fifo_stage_words;
-  reg                        sbt_fifo_rd_valid_s1;
-  reg                        sbt_fifo_rd_odd_s1;
+  reg                        sbt_fifo_rd_valid_s1;  // frame held at the macro outputs
   reg                        sbt_fifo_rd_entry_s1;
-  reg  [     SBT_WORD_W-1:0] sbt_fifo_stage_low;
-  reg                        sbt_fifo_stage_low_entry;
   reg  [                1:0] sbt_fifo_stage_count;
   reg  [    SBT_FRAME_W-1:0] sbt_fifo_stage_head;
   reg                        sbt_fifo_stage_head_entry;
   reg  [    SBT_FRAME_W-1:0] sbt_fifo_stage_next;
   reg                        sbt_fifo_stage_next_entry;
-  wire [     SBT_WORD_W-1:0] sbt_fifo_rd_data_s1;
+  wire [     SBT_WORD_W-1:0] sbt_fifo_rd_low_s1;
+  wire [     SBT_WORD_W-1:0] sbt_fifo_rd_high_s1;
+  wire                       sbt_fifo_rd_frame_written;
   wire                       sbt_fifo_rd_issue;
   wire                       sbt_fifo_stage_push;
   wire                       sbt_fifo_stage_pop;
+  wire                       sbt_fifo_stage_to_head;
+  wire                       sbt_fifo_stage_to_next;
   wire [    SBT_FRAME_W-1:0] sbt_fifo_stage_frame;
 
   // RESET HANDSHAKE
@@ -161,14 +166,18 @@ module sbt_enc_fifo (
   assign fabric_reset = ~sbt_fifo_wr_peer_up;
 
   // STORAGE
-  // A shallower FIFO (ADDR_W below the macro's) is only built for the proof.
+  // Two banks by word parity, so the read side takes both words of a frame
+  // in one fabric cycle while the write side fills one word a core cycle. A
+  // shallower FIFO (ADDR_W below the macros') is only built for the proof.
   generate
-    if (ADDR_W < RAM_ADDR_W) begin : g_short
-      assign sbt_fifo_wr_addr = {{(RAM_ADDR_W - ADDR_W) {1'b0}}, sbt_fifo_wr_ptr[ADDR_W-1:0]};
-      assign sbt_fifo_rd_addr = {{(RAM_ADDR_W - ADDR_W) {1'b0}}, sbt_fifo_rd_ptr[ADDR_W-1:0]};
+    if (ADDR_W < SBT_FIFO_PTR_W) begin : g_short
+      assign sbt_fifo_wr_addr = {{(RAM_ADDR_W - BANK_ADDR_W) {1'b0}}, sbt_fifo_wr_ptr[ADDR_W-1:1]};
+      assign sbt_fifo_rd_addr = {
+        {(RAM_ADDR_W - BANK_ADDR_W) {1'b0}}, sbt_fifo_rd_ptr[BANK_ADDR_W-1:0]
+      };
     end else begin : g_full
-      assign sbt_fifo_wr_addr = sbt_fifo_wr_ptr[ADDR_W-1:0];
-      assign sbt_fifo_rd_addr = sbt_fifo_rd_ptr[ADDR_W-1:0];
+      assign sbt_fifo_wr_addr = sbt_fifo_wr_ptr[ADDR_W-1:1];
+      assign sbt_fifo_rd_addr = sbt_fifo_rd_ptr[BANK_ADDR_W-1:0];
     end
     if (PTR_W < SBT_FAB_FREE_W) begin : g_free_pad
       assign sbt_fifo_wr_free_next = {{(SBT_FAB_FREE_W - PTR_W) {1'b0}}, sbt_fifo_wr_free_words};
@@ -177,15 +186,29 @@ module sbt_enc_fifo (
     end
   endgenerate
 
-  sbt_ram_2c u_ram (
+  assign sbt_fifo_wr_store_even = sbt_fifo_wr_store & ~sbt_fifo_wr_ptr[0];
+  assign sbt_fifo_wr_store_odd  = sbt_fifo_wr_store & sbt_fifo_wr_ptr[0];
+
+  sbt_ram_2c u_ram_even (
       .wr_clk   (clk_core),
-      .wr_enable(sbt_fifo_wr_store),
+      .wr_enable(sbt_fifo_wr_store_even),
       .wr_addr  (sbt_fifo_wr_addr),
       .wr_data  (fifo_wr_data),
       .rd_clk   (clk_fabric),
       .rd_enable(sbt_fifo_rd_issue),
       .rd_addr  (sbt_fifo_rd_addr),
-      .rd_data  (sbt_fifo_rd_data_s1)
+      .rd_data  (sbt_fifo_rd_low_s1)
+  );
+
+  sbt_ram_2c u_ram_odd (
+      .wr_clk   (clk_core),
+      .wr_enable(sbt_fifo_wr_store_odd),
+      .wr_addr  (sbt_fifo_wr_addr),
+      .wr_data  (fifo_wr_data),
+      .rd_clk   (clk_fabric),
+      .rd_enable(sbt_fifo_rd_issue),
+      .rd_addr  (sbt_fifo_rd_addr),
+      .rd_data  (sbt_fifo_rd_high_s1)
   );
 
   // ENABLE TO THE ENCODER
@@ -227,8 +250,10 @@ module sbt_enc_fifo (
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < PTR_W; bit_index = bit_index + 1) begin : g_ptr_bin
-      assign sbt_fifo_wr_rd_bin[bit_index] = ^sbt_fifo_wr_rd_gray[PTR_W-1:bit_index];
       assign sbt_fifo_rd_wr_bin[bit_index] = ^sbt_fifo_rd_wr_gray[PTR_W-1:bit_index];
+    end
+    for (bit_index = 0; bit_index < FRAME_PTR_W; bit_index = bit_index + 1) begin : g_frame_bin
+      assign sbt_fifo_wr_rd_frame[bit_index] = ^sbt_fifo_wr_rd_gray[FRAME_PTR_W-1:bit_index];
     end
     for (bit_index = 0; bit_index < OVF_W; bit_index = bit_index + 1) begin : g_ovf_bin
       assign sbt_fifo_rd_ovf_bin[bit_index] = ^sbt_fifo_rd_ovf_gray_s3[OVF_W-1:bit_index];
@@ -236,14 +261,18 @@ module sbt_enc_fifo (
   endgenerate
 
   // WRITE POINTER
+  // The read pointer only moves by whole frames, so it crosses as a gray
+  // count of frames. A gray count of words would change two bits a step.
   sbt_sync_cell #(
-      .WIDTH(PTR_W)
+      .WIDTH(FRAME_PTR_W)
   ) u_rd_ptr_sync (
       .clk  (clk_core),
       .rst_n(rst_core_n),
       .d    (sbt_fifo_rd_gray),
       .q    (sbt_fifo_wr_rd_gray)
   );
+
+  assign sbt_fifo_wr_rd_bin = {sbt_fifo_wr_rd_frame, 1'b0};
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -348,7 +377,7 @@ module sbt_enc_fifo (
   // The slot at the write pointer takes the offered word and entry flag on
   // every cycle that the free count shows room while the back end is busy,
   // valid or not, and only the pointer waits for the valid. That keeps the
-  // valid off the macro's write gating. A word stored without the valid lies
+  // valid off the macros' write gating. A word stored without the valid lies
   // beyond the write pointer, where the read side never looks, and the next
   // store replaces it. The store waits for this side to be up, because until
   // then the read side can still hold words of the session before the
@@ -356,7 +385,7 @@ module sbt_enc_fifo (
   //
   // The back end's idle is registered in the encoder and again here. It
   // still falls several cycles ahead of the packer's first word and rises
-  // only after its last, so a hart with nothing to trace leaves the macro
+  // only after its last, so a hart with nothing to trace leaves the macros
   // unwritten.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -370,10 +399,10 @@ module sbt_enc_fifo (
       (sbt_fifo_wr_free != {SBT_FAB_FREE_W{1'b0}});
 
   // ENTRY FLAGS
-  // One flag per frame in flops beside the macro. The read side only looks
+  // One flag per frame in flops beside the macros. The read side only looks
   // at a flag after the write pointer that covers it has crossed.
   always @(posedge clk_core) begin
-    if (sbt_fifo_wr_store && !sbt_fifo_wr_ptr[0]) begin
+    if (sbt_fifo_wr_store_even) begin
       sbt_fifo_entry_flags[sbt_fifo_wr_ptr[ADDR_W-1:1]] <= fifo_wr_entry;
     end
   end
@@ -396,83 +425,73 @@ module sbt_enc_fifo (
     end
   end
 
+  // A frame is read once both of its words have crossed. The macros hold
+  // their outputs until the next read, so the frame read last is a third
+  // stager slot, and a read needs only that slot free or room in the flops.
+  // That keeps the funnel's ready off the read enable and still lets the
+  // stager refill a frame every cycle.
   assign sbt_fifo_rd_next = sbt_fifo_rd_ptr + 1'b1;
-  assign sbt_fifo_rd_issue = sbt_fifo_rd_active & (sbt_fifo_rd_wr_ptr != sbt_fifo_rd_ptr) &
-      (sbt_fifo_stage_words < STAGE_WORDS);
+  assign sbt_fifo_rd_frame_written = (sbt_fifo_rd_wr_ptr[PTR_W-1:1] != sbt_fifo_rd_ptr);
+  assign sbt_fifo_rd_issue = sbt_fifo_rd_active & sbt_fifo_rd_frame_written &
+      (~sbt_fifo_rd_valid_s1 | (sbt_fifo_stage_count != 2'd2));
 
   always @(posedge clk_fabric or negedge rst_fabric_n) begin
     if (!rst_fabric_n) begin
-      sbt_fifo_rd_ptr  <= {PTR_W{1'b0}};
-      sbt_fifo_rd_gray <= {PTR_W{1'b0}};
+      sbt_fifo_rd_ptr  <= {FRAME_PTR_W{1'b0}};
+      sbt_fifo_rd_gray <= {FRAME_PTR_W{1'b0}};
     end else if (!sbt_fifo_rd_peer_up) begin
-      sbt_fifo_rd_ptr  <= {PTR_W{1'b0}};
-      sbt_fifo_rd_gray <= {PTR_W{1'b0}};
+      sbt_fifo_rd_ptr  <= {FRAME_PTR_W{1'b0}};
+      sbt_fifo_rd_gray <= {FRAME_PTR_W{1'b0}};
     end else if (sbt_fifo_rd_issue) begin
       sbt_fifo_rd_ptr  <= sbt_fifo_rd_next;
       sbt_fifo_rd_gray <= sbt_fifo_rd_next ^ (sbt_fifo_rd_next >> 1);
     end
   end
 
-  // READ PIPELINE
-  always @(posedge clk_fabric or negedge rst_fabric_n) begin
-    if (!rst_fabric_n) begin
-      sbt_fifo_rd_valid_s1 <= 1'b0;
-      sbt_fifo_rd_odd_s1   <= 1'b0;
-      sbt_fifo_rd_entry_s1 <= 1'b0;
-    end else begin
-      sbt_fifo_rd_valid_s1 <= sbt_fifo_rd_issue;
-      sbt_fifo_rd_odd_s1   <= sbt_fifo_rd_ptr[0];
-      sbt_fifo_rd_entry_s1 <= sbt_fifo_entry_flags[sbt_fifo_rd_ptr[ADDR_W-1:1]];
-    end
-  end
-
   always @(posedge clk_fabric) begin
-    if (sbt_fifo_rd_valid_s1 && !sbt_fifo_rd_odd_s1) begin
-      sbt_fifo_stage_low <= sbt_fifo_rd_data_s1;
-      sbt_fifo_stage_low_entry <= sbt_fifo_rd_entry_s1;
+    if (sbt_fifo_rd_issue) begin
+      sbt_fifo_rd_entry_s1 <= sbt_fifo_entry_flags[sbt_fifo_rd_ptr[BANK_ADDR_W-1:0]];
     end
   end
 
   // FRAME STAGER
   // Two whole frames, with the head in flops so the funnel mux sees no
-  // extra select. Reads are issued against words held or in flight, so a
-  // push never meets a full stager.
-  assign sbt_fifo_stage_push  = sbt_fifo_rd_valid_s1 & sbt_fifo_rd_odd_s1;
-  assign sbt_fifo_stage_pop   = frame_valid & frame_ready;
-  assign sbt_fifo_stage_frame = {sbt_fifo_rd_data_s1, sbt_fifo_stage_low};
+  // extra select. The frame at the macro outputs moves in whenever the
+  // flops have room after this cycle's pop.
+  assign sbt_fifo_stage_pop = frame_valid & frame_ready;
+  assign sbt_fifo_stage_push = sbt_fifo_rd_valid_s1 &
+      ((sbt_fifo_stage_count != 2'd2) | sbt_fifo_stage_pop);
+  assign sbt_fifo_stage_frame = {sbt_fifo_rd_high_s1, sbt_fifo_rd_low_s1};
+  assign sbt_fifo_stage_to_head = sbt_fifo_stage_push &
+      ((sbt_fifo_stage_count == 2'd0) | ((sbt_fifo_stage_count == 2'd1) & sbt_fifo_stage_pop));
+  assign sbt_fifo_stage_to_next = sbt_fifo_stage_push &
+      ((sbt_fifo_stage_count == 2'd2) | ((sbt_fifo_stage_count == 2'd1) & ~sbt_fifo_stage_pop));
 
   always @(posedge clk_fabric or negedge rst_fabric_n) begin
     if (!rst_fabric_n) begin
-      sbt_fifo_stage_words <= {STAGE_W{1'b0}};
+      sbt_fifo_rd_valid_s1 <= 1'b0;
       sbt_fifo_stage_count <= 2'd0;
     end else if (!sbt_fifo_rd_peer_up) begin
-      sbt_fifo_stage_words <= {STAGE_W{1'b0}};
+      sbt_fifo_rd_valid_s1 <= 1'b0;
       sbt_fifo_stage_count <= 2'd0;
     end else begin
-      sbt_fifo_stage_words <= sbt_fifo_stage_words +
-          {{(STAGE_W - 1) {1'b0}}, sbt_fifo_rd_issue} - {1'b0, sbt_fifo_stage_pop, 1'b0};
+      sbt_fifo_rd_valid_s1 <= sbt_fifo_rd_issue | (sbt_fifo_rd_valid_s1 & ~sbt_fifo_stage_push);
       sbt_fifo_stage_count <= sbt_fifo_stage_count + {1'b0, sbt_fifo_stage_push} -
           {1'b0, sbt_fifo_stage_pop};
     end
   end
 
   always @(posedge clk_fabric) begin
-    if (sbt_fifo_stage_pop) begin
-      if (sbt_fifo_stage_count == 2'd2) begin
-        sbt_fifo_stage_head <= sbt_fifo_stage_next;
-        sbt_fifo_stage_head_entry <= sbt_fifo_stage_next_entry;
-      end else begin
-        sbt_fifo_stage_head <= sbt_fifo_stage_frame;
-        sbt_fifo_stage_head_entry <= sbt_fifo_stage_low_entry;
-      end
-    end else if (sbt_fifo_stage_push) begin
-      if (sbt_fifo_stage_count == 2'd0) begin
-        sbt_fifo_stage_head <= sbt_fifo_stage_frame;
-        sbt_fifo_stage_head_entry <= sbt_fifo_stage_low_entry;
-      end else begin
-        sbt_fifo_stage_next <= sbt_fifo_stage_frame;
-        sbt_fifo_stage_next_entry <= sbt_fifo_stage_low_entry;
-      end
+    if (sbt_fifo_stage_pop && sbt_fifo_stage_count == 2'd2) begin
+      sbt_fifo_stage_head <= sbt_fifo_stage_next;
+      sbt_fifo_stage_head_entry <= sbt_fifo_stage_next_entry;
+    end else if (sbt_fifo_stage_to_head) begin
+      sbt_fifo_stage_head <= sbt_fifo_stage_frame;
+      sbt_fifo_stage_head_entry <= sbt_fifo_rd_entry_s1;
+    end
+    if (sbt_fifo_stage_to_next) begin
+      sbt_fifo_stage_next <= sbt_fifo_stage_frame;
+      sbt_fifo_stage_next_entry <= sbt_fifo_rd_entry_s1;
     end
   end
 
@@ -505,7 +524,7 @@ module sbt_enc_fifo (
   end
 
   assign fifo_done = ~sbt_fifo_rd_en_req & (~sbt_fifo_rd_peer_up | (~sbt_fifo_rd_busy &
-      (sbt_fifo_stage_words == {STAGE_W{1'b0}})));
+      ~sbt_fifo_rd_valid_s1 & (sbt_fifo_stage_count == 2'd0)));
 
   // OVERFLOW COUNT
   sbt_sync_cell #(

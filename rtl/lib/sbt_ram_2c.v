@@ -1,4 +1,4 @@
-// Two-clock 128x64 register file behind one wrapper for the macro.
+// Two-clock 64x64 register file behind one wrapper for the macro.
 
 module sbt_ram_2c (
     wr_clk,
@@ -11,7 +11,7 @@ module sbt_ram_2c (
     rd_data
 );
 
-  localparam ADDR_W = 7;
+  localparam ADDR_W = 6;
   localparam DATA_W = 64;
 
   input wire wr_clk;
@@ -21,7 +21,7 @@ module sbt_ram_2c (
   input wire rd_clk;
   input wire rd_enable;
   input wire [ADDR_W-1:0] rd_addr;
-  output wire [DATA_W-1:0] rd_data;
+  output wire [DATA_W-1:0] rd_data;  // registered in the macro, held until the next read
 
   wire [ADDR_W-1:0] sbt_ram_wr_addr;
   wire [DATA_W-1:0] sbt_ram_wr_data;
@@ -32,7 +32,7 @@ module sbt_ram_2c (
   assign sbt_ram_wr_addr = wr_addr & {ADDR_W{wr_enable}};
   assign sbt_ram_wr_data = wr_data & {DATA_W{wr_enable}};
 
-  fakeregfile_128x64 u_macro (
+  fakeregfile_64x64 u_macro (
       .rclk     (rd_clk),
       .ren_in   (rd_enable),
       .raddr_in (rd_addr),
