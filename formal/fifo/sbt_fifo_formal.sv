@@ -13,6 +13,7 @@ module sbt_fifo_formal (
 
   localparam ADDR_W = 2;
   localparam PTR_W = ADDR_W + 1;
+  localparam FRAME_PTR_W = ADDR_W;
   localparam TAG_W = 2;
   localparam SEQ_W = 4;
   localparam PAD_W = 64 - TAG_W - SEQ_W;
@@ -267,18 +268,19 @@ module sbt_fifo_formal (
   wire [PTR_W-1:0] wr_ptr = u_fifo.sbt_fifo_wr_ptr;
   wire [PTR_W-1:0] wr_gray = u_fifo.sbt_fifo_wr_gray;
   wire [PTR_W-1:0] wr_rd_ptr = u_fifo.sbt_fifo_wr_rd_ptr;
-  wire [PTR_W-1:0] wr_rd_out = gray_to_bin(u_fifo.u_rd_ptr_sync.sync_out);
-  wire [PTR_W-1:0] wr_rd_meta = gray_to_bin(u_fifo.u_rd_ptr_sync.sync_meta);
+  wire [PTR_W-1:0] wr_rd_out = frame_gray_to_words(u_fifo.u_rd_ptr_sync.sync_out);
+  wire [PTR_W-1:0] wr_rd_meta = frame_gray_to_words(u_fifo.u_rd_ptr_sync.sync_meta);
   wire [      7:0] wr_free = u_fifo.sbt_fifo_wr_free;
   wire             wr_active = u_fifo.sbt_fifo_wr_active;
-  wire [PTR_W-1:0] rd_ptr = u_fifo.sbt_fifo_rd_ptr;
-  wire [PTR_W-1:0] rd_gray = u_fifo.sbt_fifo_rd_gray;
+  wire [FRAME_PTR_W-1:0] rd_frame = u_fifo.sbt_fifo_rd_ptr;
+  wire [FRAME_PTR_W-1:0] rd_gray = u_fifo.sbt_fifo_rd_gray;
+  wire [PTR_W-1:0] rd_ptr = {rd_frame, 1'b0};
   wire [PTR_W-1:0] rd_wr_ptr = u_fifo.sbt_fifo_rd_wr_ptr;
   wire [PTR_W-1:0] rd_wr_out = gray_to_bin(u_fifo.u_wr_ptr_sync.sync_out);
   wire [PTR_W-1:0] rd_wr_meta = gray_to_bin(u_fifo.u_wr_ptr_sync.sync_meta);
   wire             rd_active = u_fifo.sbt_fifo_rd_active;
-  wire [      2:0] stage_words = u_fifo.sbt_fifo_stage_words;
   wire [      1:0] stage_count = u_fifo.sbt_fifo_stage_count;
+  wire             out_valid = u_fifo.sbt_fifo_rd_valid_s1;
   wire [PTR_W-1:0] occupancy = wr_ptr - rd_ptr;
   wire [PTR_W-1:0] wr_lag = wr_ptr - wr_rd_ptr;
 
@@ -291,15 +293,25 @@ module sbt_fifo_formal (
     end
   endfunction
 
+  function automatic [PTR_W-1:0] frame_gray_to_words(input [FRAME_PTR_W-1:0] gray);
+    integer bit_index;
+    begin
+      frame_gray_to_words[0] = 1'b0;
+      for (bit_index = 0; bit_index < FRAME_PTR_W; bit_index = bit_index + 1) begin
+        frame_gray_to_words[bit_index+1] = ^(gray >> bit_index);
+      end
+    end
+  endfunction
+
   function automatic [TAG_W+SEQ_W-1:0] owed_word(input [PTR_W-1:0] offset);
     owed_word = {writer_tag, env_seq - {{(SEQ_W - PTR_W) {1'b0}}, occupancy - offset}};
   endfunction
 
   always @(*) begin
     assert (wr_gray == (wr_ptr ^ (wr_ptr >> 1)));
-    assert (rd_gray == (rd_ptr ^ (rd_ptr >> 1)));
+    assert (rd_gray == (rd_frame ^ (rd_frame >> 1)));
     assert (env_seq[PTR_W-1:0] == wr_ptr);
-    assert (stage_words <= 3'd4 && stage_count <= 2'd2 && stage_words >= {stage_count, 1'b0});
+    assert (stage_count <= 2'd2);
     if (wr_active) begin
       assert ({5'd0, wr_lag} <= DEPTH);
       assert (wr_free + {5'd0, wr_lag} <= DEPTH);
@@ -313,13 +325,34 @@ module sbt_fifo_formal (
       assert (wr_rd_out - wr_rd_ptr <= wr_rd_meta - wr_rd_ptr);
       assert (wr_rd_meta - wr_rd_ptr <= rd_ptr - wr_rd_ptr);
       assert (rd_ptr - wr_rd_ptr <= wr_lag);
+      // The read pointer is even, so word k past it sits in bank k modulo 2.
       for (integer offset = 0; offset < 4; offset = offset + 1) begin
         if (offset < occupancy) begin
-          assert (u_fifo.u_ram.u_macro.mem[rd_ptr[1:0]+offset[1:0]][TAG_W+SEQ_W-1:0] ==
-                  owed_word(offset[PTR_W-1:0]));
+          if (offset % 2 == 0) begin
+            assert (u_fifo.u_ram_even.u_macro.mem[rd_frame[0]^offset[1]][TAG_W+SEQ_W-1:0] ==
+                    owed_word(offset[PTR_W-1:0]));
+          end else begin
+            assert (u_fifo.u_ram_odd.u_macro.mem[rd_frame[0]^offset[1]][TAG_W+SEQ_W-1:0] ==
+                    owed_word(offset[PTR_W-1:0]));
+          end
         end
       end
     end
+  end
+
+  // BACK TO BACK
+  // A taken frame is followed by another in the next fabric cycle whenever
+  // the stager held a second one, in its flops or at the macro outputs.
+  reg take_with_more = 1'b0;
+  reg take_last = 1'b0;
+
+  always @(posedge clk_fabric) begin
+    take_with_more <= frame_take && rd_active && (stage_count == 2'd2 || out_valid);
+    take_last <= frame_take;
+  end
+
+  always @(*) begin
+    if (rst_fabric_n && rd_active && take_with_more) assert (frame_valid);
   end
 
   // REACHABILITY
@@ -327,6 +360,7 @@ module sbt_fifo_formal (
   // ends the epoch, and a frame of the next epoch is delivered.
   always @(*) begin
     cover (frame_take && low_tag == TAG_WATCHED);
+    cover (frame_take && take_last && low_tag == TAG_WATCHED);
     cover (frame_take && low_tag == TAG_LATER && watched_seen && !later_by_fabric);
     cover (frame_take && low_tag == TAG_LATER && watched_seen && later_by_fabric);
     cover (rst_fabric_n && done_seen && watched_seen);
