@@ -139,8 +139,7 @@ module sbt_fifo_m094_miter (
   always @(*) begin
     if (step_zero) begin
       assume (u_gate.sbt_fifo_entry_flags == u_gold.sbt_fifo_entry_flags);
-      assume (u_gate.sbt_fifo_stage_low == u_gold.sbt_fifo_stage_low);
-      assume (u_gate.sbt_fifo_stage_low_entry == u_gold.sbt_fifo_stage_low_entry);
+      assume (u_gate.sbt_fifo_rd_entry_s1 == u_gold.sbt_fifo_rd_entry_s1);
       assume (u_gate.sbt_fifo_stage_head == u_gold.sbt_fifo_stage_head);
       assume (u_gate.sbt_fifo_stage_head_entry == u_gold.sbt_fifo_stage_head_entry);
       assume (u_gate.sbt_fifo_stage_next == u_gold.sbt_fifo_stage_next);

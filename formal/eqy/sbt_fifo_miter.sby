@@ -1,6 +1,5 @@
 [tasks]
 m100
-m102
 
 [options]
 mode prove
@@ -13,8 +12,7 @@ smtbmc yices
 [script]
 # Clocks become load enables, as in the FIFO proof. The gate copy of the
 # FIFO is the mutated file with its module renamed.
-m100: read_slang -D SBT_MITER_M100 sbt_sync_cell_meta.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v fakeregfile_miter.v sbt_enc_fifo.v sbt_enc_fifo_gate.v sbt_fifo_miter.sv --top sbt_fifo_miter
-m102: read_slang sbt_sync_cell_meta.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v fakeregfile_miter.v sbt_enc_fifo.v sbt_enc_fifo_gate.v sbt_fifo_miter.sv --top sbt_fifo_miter
+m100: read_slang sbt_sync_cell_meta.v sbt_reset_sync.v sbt_reset_bridge.v sbt_ram_2c.v fakeregfile_miter.v sbt_enc_fifo.v sbt_enc_fifo_gate.v sbt_fifo_miter.sv --top sbt_fifo_miter
 hierarchy -top sbt_fifo_miter
 proc
 flatten

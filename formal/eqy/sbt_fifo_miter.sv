@@ -15,8 +15,7 @@ module sbt_fifo_miter (
     input wire        back_idle,
     input wire [31:0] ovf_count_gray,
     input wire        fifo_enable,
-    input wire        frame_ready,
-    input wire [63:0] ram_word
+    input wire        frame_ready
 );
 
   // CLOCKS AND RESETS
@@ -51,9 +50,9 @@ module sbt_fifo_miter (
   );
 
   // GOLD AND GATE
-  // Both copies take the same inputs. The macro stand-in returns ram_word
-  // to both, and every synchronizer of the gate resolves a late bit as its
-  // twin in the gold copy does.
+  // Both copies take the same inputs. Each macro stand-in returns a free
+  // word, which the gate's bank takes from its twin in gold, and every
+  // synchronizer of the gate resolves a late bit as its twin does.
   wire         gold_hart_enable;
   wire         gold_fabric_reset;
   wire [  7:0] gold_fifo_free;
@@ -124,6 +123,8 @@ module sbt_fifo_miter (
   assign u_gate.u_wr_ptr_sync.sync_late = u_gold.u_wr_ptr_sync.sync_late;
   assign u_gate.u_busy_sync.sync_late = u_gold.u_busy_sync.sync_late;
   assign u_gate.u_ovf_sync.sync_late = u_gold.u_ovf_sync.sync_late;
+  assign u_gate.u_ram_even.u_macro.read_word = u_gold.u_ram_even.u_macro.read_word;
+  assign u_gate.u_ram_odd.u_macro.read_word = u_gold.u_ram_odd.u_macro.read_word;
 
   // POWER-ON STATE
   // Flops without reset power up alike in both copies. The flop that the
@@ -131,8 +132,7 @@ module sbt_fifo_miter (
   always @(*) begin
     if (step_zero) begin
       assume (u_gate.sbt_fifo_entry_flags == u_gold.sbt_fifo_entry_flags);
-      assume (u_gate.sbt_fifo_stage_low == u_gold.sbt_fifo_stage_low);
-      assume (u_gate.sbt_fifo_stage_low_entry == u_gold.sbt_fifo_stage_low_entry);
+      assume (u_gate.sbt_fifo_rd_entry_s1 == u_gold.sbt_fifo_rd_entry_s1);
       assume (u_gate.sbt_fifo_stage_head == u_gold.sbt_fifo_stage_head);
       assume (u_gate.sbt_fifo_stage_head_entry == u_gold.sbt_fifo_stage_head_entry);
       assume (u_gate.sbt_fifo_stage_next == u_gold.sbt_fifo_stage_next);
@@ -148,37 +148,40 @@ module sbt_fifo_miter (
   end
 
   // READ STAGE HISTORY
-  // A fabric edge out of reset loads the read stage in both copies, and the
-  // low stage word is reloaded by the first even word read after it.
+  // A fabric edge out of reset clears the read stage in both copies,
+  // because the read side's view of the write side is still down then.
   reg fabric_loaded = 1'b0;
-  reg low_loaded = 1'b0;
 
   always @(posedge step_clock) begin
     if (!rst_fabric_n) begin
       fabric_loaded <= 1'b0;
-      low_loaded <= 1'b0;
     end else if (fabric_tick) begin
       fabric_loaded <= 1'b1;
-      if (u_gold.sbt_fifo_rd_valid_s1 && !u_gold.sbt_fifo_rd_odd_s1) low_loaded <= 1'b1;
     end
   end
 
   // OUTPUTS
+  // Frame data is compared while a frame is offered, which is when the
+  // funnel can take it.
   always @(*) begin
     assert (gate_hart_enable == gold_hart_enable);
     assert (gate_fabric_reset == gold_fabric_reset);
     assert (gate_fifo_free == gold_fifo_free);
     assert (gate_fifo_done == gold_fifo_done);
     assert (gate_frame_valid == gold_frame_valid);
-    assert (gate_frame_data == gold_frame_data);
-    assert (gate_frame_entry == gold_frame_entry);
+    if (gold_frame_valid) begin
+      assert (gate_frame_data == gold_frame_data);
+      assert (gate_frame_entry == gold_frame_entry);
+    end
     assert (gate_ovf_count == gold_ovf_count);
   end
 
   // STATE CORRESPONDENCE
   // These strengthen the induction. Every flop of the two copies matches,
-  // except the read stage flops that the row changes, which match from the
-  // first fabric edge after reset, and the low stage word of M100.
+  // except the valid of the frame at the macro outputs, which the gate keeps
+  // through a fabric reset and clears at the first fabric edge after it,
+  // and the stager flops that its stale frame can load in that edge while
+  // the stager counts none.
   always @(*) begin
     assert (u_gate.ovf_count == u_gold.ovf_count);
     assert (u_gate.sbt_fifo_wr_rd_ptr == u_gold.sbt_fifo_wr_rd_ptr);
@@ -203,13 +206,17 @@ module sbt_fifo_miter (
     assert (u_gate.sbt_fifo_rd_ptr == u_gold.sbt_fifo_rd_ptr);
     assert (u_gate.sbt_fifo_rd_gray == u_gold.sbt_fifo_rd_gray);
     assert (u_gate.sbt_fifo_rd_en_req == u_gold.sbt_fifo_rd_en_req);
-    assert (u_gate.sbt_fifo_stage_words == u_gold.sbt_fifo_stage_words);
     assert (u_gate.sbt_fifo_rd_entry_s1 == u_gold.sbt_fifo_rd_entry_s1);
     assert (u_gate.sbt_fifo_stage_count == u_gold.sbt_fifo_stage_count);
-    assert (u_gate.sbt_fifo_stage_head == u_gold.sbt_fifo_stage_head);
-    assert (u_gate.sbt_fifo_stage_head_entry == u_gold.sbt_fifo_stage_head_entry);
-    assert (u_gate.sbt_fifo_stage_next == u_gold.sbt_fifo_stage_next);
-    assert (u_gate.sbt_fifo_stage_next_entry == u_gold.sbt_fifo_stage_next_entry);
+    assert (u_gold.sbt_fifo_stage_count != 2'd3);
+    if (u_gold.sbt_fifo_stage_count != 2'd0) begin
+      assert (u_gate.sbt_fifo_stage_head == u_gold.sbt_fifo_stage_head);
+      assert (u_gate.sbt_fifo_stage_head_entry == u_gold.sbt_fifo_stage_head_entry);
+    end
+    if (u_gold.sbt_fifo_stage_count == 2'd2) begin
+      assert (u_gate.sbt_fifo_stage_next == u_gold.sbt_fifo_stage_next);
+      assert (u_gate.sbt_fifo_stage_next_entry == u_gold.sbt_fifo_stage_next_entry);
+    end
     assert (u_gate.u_wr_bridge.bridge_up == u_gold.u_wr_bridge.bridge_up);
     assert (u_gate.u_wr_bridge.bridge_seen == u_gold.u_wr_bridge.bridge_seen);
     assert (u_gate.u_wr_bridge.hold_count == u_gold.u_wr_bridge.hold_count);
@@ -225,38 +232,15 @@ module sbt_fifo_miter (
     `SBT_MITER_SYNC(u_ovf_sync)
 
     // Reset clears the gold read stage, and it keeps its reset value until
-    // the first fabric edge after the reset.
+    // the first fabric edge after the reset, when the gate's is cleared too.
     if (!fabric_loaded) begin
-      assert (!low_loaded);
-      assert (!u_gold.sbt_fifo_rd_valid_s1 && !u_gold.sbt_fifo_rd_odd_s1);
+      assert (!u_gold.sbt_fifo_rd_valid_s1);
+      assert (u_gold.sbt_fifo_stage_count == 2'd0);
+      assert (!u_gold.sbt_fifo_rd_peer_up);
     end
-`ifdef SBT_MITER_M100
-    // The gate's valid holds through a reset, and a stale one can load the
-    // low stage word there. That word is reloaded by an even word before
-    // any odd word is pushed.
     if (fabric_loaded && rst_fabric_n) begin
       assert (u_gate.sbt_fifo_rd_valid_s1 == u_gold.sbt_fifo_rd_valid_s1);
     end
-    assert (u_gate.sbt_fifo_rd_odd_s1 == u_gold.sbt_fifo_rd_odd_s1);
-    if (low_loaded) begin
-      assert (u_gate.sbt_fifo_stage_low == u_gold.sbt_fifo_stage_low);
-      assert (u_gate.sbt_fifo_stage_low_entry == u_gold.sbt_fifo_stage_low_entry);
-    end else begin
-      assert (u_gold.sbt_fifo_stage_count == 2'd0);
-      assert (!(u_gold.sbt_fifo_rd_valid_s1 && u_gold.sbt_fifo_rd_odd_s1));
-      assert (!u_gold.sbt_fifo_rd_ptr[0] ||
-              (u_gold.sbt_fifo_rd_valid_s1 && !u_gold.sbt_fifo_rd_odd_s1));
-    end
-`else
-    // The gate's odd flag comes out of reset at 1 and is reloaded at the
-    // first fabric edge, before any valid can read it.
-    assert (u_gate.sbt_fifo_rd_valid_s1 == u_gold.sbt_fifo_rd_valid_s1);
-    if (fabric_loaded && rst_fabric_n) begin
-      assert (u_gate.sbt_fifo_rd_odd_s1 == u_gold.sbt_fifo_rd_odd_s1);
-    end
-    assert (u_gate.sbt_fifo_stage_low == u_gold.sbt_fifo_stage_low);
-    assert (u_gate.sbt_fifo_stage_low_entry == u_gold.sbt_fifo_stage_low_entry);
-`endif
   end
 
 endmodule

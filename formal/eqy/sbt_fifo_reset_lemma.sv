@@ -19,8 +19,7 @@ module sbt_fifo_reset_lemma (
     input wire        enc_idle,
     input wire [31:0] ovf_count_gray,
     input wire        fifo_enable,
-    input wire        frame_ready,
-    input wire [63:0] ram_word
+    input wire        frame_ready
 );
 
   // CLOCKS AND RESETS
@@ -81,10 +80,10 @@ module sbt_fifo_reset_lemma (
   end
 
   // TWO COPIES
-  // Both are the unchanged FIFO. The macro stand-in returns ram_word to
-  // both, which is sound only while both write the same words, so the
-  // macro's write inputs are compared below. Every synchronizer of copy B
-  // resolves a late bit as its twin in copy A does.
+  // Both are the unchanged FIFO. Each bank of copy B returns the free word
+  // of its twin in copy A, which is sound only while both write the same
+  // words, so the write inputs of the banks are compared below. Every
+  // synchronizer of copy B resolves a late bit as its twin in copy A does.
   wire         a_hart_enable;
   wire         a_fabric_reset;
   wire [  7:0] a_fifo_free;
@@ -155,13 +154,14 @@ module sbt_fifo_reset_lemma (
   assign u_copy_b.u_wr_ptr_sync.sync_late = u_copy_a.u_wr_ptr_sync.sync_late;
   assign u_copy_b.u_busy_sync.sync_late = u_copy_a.u_busy_sync.sync_late;
   assign u_copy_b.u_ovf_sync.sync_late = u_copy_a.u_ovf_sync.sync_late;
+  assign u_copy_b.u_ram_even.u_macro.read_word = u_copy_a.u_ram_even.u_macro.read_word;
+  assign u_copy_b.u_ram_odd.u_macro.read_word = u_copy_a.u_ram_odd.u_macro.read_word;
 
   // POWER-ON STATE
   always @(*) begin
     if (step_zero) begin
       assume (u_copy_b.sbt_fifo_entry_flags == u_copy_a.sbt_fifo_entry_flags);
-      assume (u_copy_b.sbt_fifo_stage_low == u_copy_a.sbt_fifo_stage_low);
-      assume (u_copy_b.sbt_fifo_stage_low_entry == u_copy_a.sbt_fifo_stage_low_entry);
+      assume (u_copy_b.sbt_fifo_rd_entry_s1 == u_copy_a.sbt_fifo_rd_entry_s1);
       assume (u_copy_b.sbt_fifo_stage_head == u_copy_a.sbt_fifo_stage_head);
       assume (u_copy_b.sbt_fifo_stage_head_entry == u_copy_a.sbt_fifo_stage_head_entry);
       assume (u_copy_b.sbt_fifo_stage_next == u_copy_a.sbt_fifo_stage_next);
@@ -190,7 +190,8 @@ module sbt_fifo_reset_lemma (
 
   // MACRO WRITE INPUTS
   always @(*) begin
-    assert (u_copy_b.sbt_fifo_wr_store == u_copy_a.sbt_fifo_wr_store);
+    assert (u_copy_b.sbt_fifo_wr_store_even == u_copy_a.sbt_fifo_wr_store_even);
+    assert (u_copy_b.sbt_fifo_wr_store_odd == u_copy_a.sbt_fifo_wr_store_odd);
     assert (u_copy_b.sbt_fifo_wr_addr == u_copy_a.sbt_fifo_wr_addr);
     if (u_copy_a.sbt_fifo_wr_store) assert (fifo_wr_data_b == fifo_wr_data_a);
   end
@@ -242,12 +243,8 @@ module sbt_fifo_reset_lemma (
     assert (u_copy_b.sbt_fifo_rd_ptr == u_copy_a.sbt_fifo_rd_ptr);
     assert (u_copy_b.sbt_fifo_rd_gray == u_copy_a.sbt_fifo_rd_gray);
     assert (u_copy_b.sbt_fifo_rd_en_req == u_copy_a.sbt_fifo_rd_en_req);
-    assert (u_copy_b.sbt_fifo_stage_words == u_copy_a.sbt_fifo_stage_words);
     assert (u_copy_b.sbt_fifo_rd_valid_s1 == u_copy_a.sbt_fifo_rd_valid_s1);
-    assert (u_copy_b.sbt_fifo_rd_odd_s1 == u_copy_a.sbt_fifo_rd_odd_s1);
     assert (u_copy_b.sbt_fifo_rd_entry_s1 == u_copy_a.sbt_fifo_rd_entry_s1);
-    assert (u_copy_b.sbt_fifo_stage_low == u_copy_a.sbt_fifo_stage_low);
-    assert (u_copy_b.sbt_fifo_stage_low_entry == u_copy_a.sbt_fifo_stage_low_entry);
     assert (u_copy_b.sbt_fifo_stage_count == u_copy_a.sbt_fifo_stage_count);
     assert (u_copy_b.sbt_fifo_stage_head == u_copy_a.sbt_fifo_stage_head);
     assert (u_copy_b.sbt_fifo_stage_head_entry == u_copy_a.sbt_fifo_stage_head_entry);
