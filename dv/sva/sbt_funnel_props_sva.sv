@@ -23,6 +23,7 @@ module sbt_funnel_props_sva #(
   localparam logic [3:0] FILLER_CODE = 4'b1000;
   localparam logic [127:0] PAD_FRAME = '0;
   localparam logic [7:0] FLUSH_BOUND = 8'd32;
+  localparam int HART_W = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
 
   default clocking cb @(posedge clk_fabric);
   endclocking
@@ -175,6 +176,68 @@ module sbt_funnel_props_sva #(
   // first frame of a session is never the index frame of an earlier one.
   a_start_empty :
   assert property (fun_start |=> !seg_valid);
+
+  // WEIGHTED TURNS
+  // Each hart in turn, from hart 0 upward, is granted up to its weight plus
+  // one frames that are ready, one a cycle, and the turn passes to the next
+  // hart with a frame as soon as the hart has none. A data slot that can be
+  // loaded goes to a frame whenever one is offered.
+  logic [4:0] out_slot_load;
+  logic [HART_W-1:0] ref_turn;
+  logic [4:0] ref_sent;
+  logic [HART_W-1:0] ref_hart;
+  logic ref_stay;
+  logic data_slot;
+
+  always_comb begin
+    ref_stay = frame_valid[ref_turn] && ref_sent <= 5'(fun_weights[4*ref_turn+:4]);
+    ref_hart = ref_turn;
+    if (!ref_stay) begin
+      for (int step = NUM_HARTS; step >= 1; step--) begin
+        if (frame_valid[(int'(ref_turn)+step)%NUM_HARTS]) begin
+          ref_hart = HART_W'((int'(ref_turn) + step) % NUM_HARTS);
+        end
+      end
+    end
+  end
+
+  // The funnel's own slot counts the frames loaded into the open segment.
+  always_ff @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      out_slot_load <= '0;
+    end else if (fun_start) begin
+      out_slot_load <= '0;
+    end else if (load && !fun_discard) begin
+      if (out_slot_load == INDEX_POS) out_slot_load <= '0;
+      else if (take != '0 || (fun_flush && out_slot_load != '0))
+        out_slot_load <= out_slot_load + 5'd1;
+    end
+  end
+
+  assign data_slot = load && out_slot_load != INDEX_POS && !fun_discard && !fun_start;
+
+  always_ff @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      ref_turn <= '0;
+      ref_sent <= '0;
+    end else if (fun_start) begin
+      ref_turn <= '0;
+      ref_sent <= '0;
+    end else if (take != '0 && !fun_discard) begin
+      if (ref_stay) begin
+        ref_sent <= ref_sent + 5'd1;
+      end else begin
+        ref_turn <= ref_hart;
+        ref_sent <= 5'd1;
+      end
+    end
+  end
+
+  a_weighted_turn :
+  assert property (data_slot && frame_valid != '0 |-> frame_ready == NUM_HARTS'(1) << ref_hart);
+
+  a_no_grant_outside_slot :
+  assert property (!data_slot && !fun_discard |-> frame_ready == '0);
 
   // PER HART
   // Each hart tracks its next two taken frames, captured by value, and

@@ -1,5 +1,5 @@
 FORMAL_FUNNEL_DIR := $(BUILD_DIR)/formal/funnel
-FORMAL_FUNNEL_TASKS := order layout progress flush discard start cover
+FORMAL_FUNNEL_TASKS := order layout progress flush discard start turn cover
 FORMAL_FUNNEL_SRC := formal/funnel/funnel.sby formal/funnel/sbt_funnel_formal.sv \
   rtl/fabric/sbt_funnel.v rtl/include/sbt_defs.vh rtl/include/sbt_fab_defs.vh
 

@@ -5,6 +5,7 @@ progress
 flush
 discard
 start
+turn
 cover
 
 [options]
@@ -20,6 +21,8 @@ discard: mode prove
 discard: depth 3
 start: mode prove
 start: depth 3
+turn: mode prove
+turn: depth 3
 cover: mode cover
 cover: depth 40
 timeout 1800
@@ -34,6 +37,7 @@ progress: read_slang -D FUNNEL_PROGRESS sbt_funnel.v sbt_funnel_formal.sv --top 
 flush: read_slang -D FUNNEL_FLUSH sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 discard: read_slang -D FUNNEL_DISCARD sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 start: read_slang -D FUNNEL_START sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
+turn: read_slang -D FUNNEL_TURN sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 cover: read_slang -D FUNNEL_COVER -G WEIGHT_MAX=1 sbt_funnel.v sbt_funnel_formal.sv --top sbt_funnel_formal
 prep -top sbt_funnel_formal
 

@@ -410,6 +410,68 @@ module sbt_funnel_formal #(
   assert property (@(posedge clk_fabric) !(rst_fabric_n && prev_start && seg_valid));
 `endif
 
+  // WEIGHTED TURNS
+  // A reference arbiter follows the rule at the ports: each hart in turn,
+  // from hart 0 upward, is granted up to its weight plus one frames that
+  // are ready, one a cycle, and the turn passes to the next hart with a
+  // frame as soon as the hart has none. A data slot that can be loaded goes
+  // to a frame whenever one is offered.
+  reg [2:0] ref_turn;
+  reg [4:0] ref_sent;
+  reg [2:0] ref_next;
+  reg ref_found;
+  reg [4:0] run_frames;  // frames of the turn granted in consecutive cycles
+  wire [4:0] ref_weight = {1'b0, fun_weights[4*ref_turn+:4]};
+  wire ref_stay = frame_valid[ref_turn] && ref_sent <= ref_weight;
+  wire [2:0] ref_hart = ref_stay ? ref_turn : ref_next;
+  wire data_slot = load && slot != INDEX_POS && !fun_discard && !fun_start;
+  wire granted = |take && !fun_discard;
+
+  always @(*) begin : p_ref_next
+    integer step;
+    reg [3:0] hart;
+    ref_next  = 3'd0;
+    ref_found = 1'b0;
+    for (step = NUM_HARTS; step >= 1; step = step - 1) begin
+      hart = {1'b0, ref_turn} + step[3:0];
+      if (hart >= NUM_HARTS) hart = hart - NUM_HARTS[3:0];
+      if (frame_valid[hart[2:0]]) begin
+        ref_next  = hart[2:0];
+        ref_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      ref_turn   <= 3'd0;
+      ref_sent   <= 5'd0;
+      run_frames <= 5'd0;
+    end else if (fun_start) begin
+      ref_turn   <= 3'd0;
+      ref_sent   <= 5'd0;
+      run_frames <= 5'd0;
+    end else if (granted) begin
+      if (ref_stay) begin
+        ref_sent   <= ref_sent + 5'd1;
+        run_frames <= (prev_take && run_frames == ref_sent) ? run_frames + 5'd1 : 5'd1;
+      end else begin
+        ref_turn   <= ref_next;
+        ref_sent   <= 5'd1;
+        run_frames <= 5'd1;
+      end
+    end
+  end
+
+`ifdef FUNNEL_TURN
+  always @(*) begin
+    if (rst_fabric_n) begin
+      if (data_slot && |frame_valid) assert (frame_ready == (1 << ref_hart));
+      if (!data_slot && !fun_discard) assert (frame_ready == {NUM_HARTS{1'b0}});
+    end
+  end
+`endif
+
   // REACHABILITY
 `ifdef FUNNEL_COVER
   always @(*) begin
@@ -422,6 +484,8 @@ module sbt_funnel_formal #(
       cover (first_dropped && second_seen);
       cover (fun_discard && |take && prev_load && prev_discard);
       cover (fun_start && prev_discard && !fun_discard && slot == INDEX_POS);
+      cover (granted && ref_stay && prev_take && run_frames == ref_weight &&
+             ref_weight == WEIGHT_MAX && ref_turn != 3'd0);
     end
   end
 `endif
@@ -456,6 +520,8 @@ module sbt_funnel_formal #(
       if (second_pending) assert (codes[123:120] == second_code);
       if (seg_valid && !seg_last && seg_data == PAD_FRAME) assert (codes[123:120] == FILLER_CODE);
       assert (turn < NUM_HARTS);
+      assert (turn == ref_turn && turn_count == ref_sent);
+      assert (run_frames <= ref_sent);
 `ifdef FUNNEL_PROGRESS
       if (frame_valid[track_hart])
         assert ({2'd0, wait_count} + {2'd0, others_left} + {2'd0, index_left} <=
