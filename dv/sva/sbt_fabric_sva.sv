@@ -20,8 +20,8 @@ module sbt_enc_fifo_sva #(
     input logic [PTR_W-1:0] wr_ptr,
     input logic [PTR_W-1:0] wr_gray,
     input logic [PTR_W-1:0] wr_rd_ptr,
-    input logic [PTR_W-1:0] wr_rd_sync,
-    input logic [PTR_W-1:0] wr_rd_meta,
+    input logic [PTR_W-2:0] wr_rd_sync,  // frames
+    input logic [PTR_W-2:0] wr_rd_meta,  // frames
     input logic [      7:0] wr_free,
     input logic [PTR_W-1:0] wr_ptr_plus1,
     input logic [PTR_W-1:0] wr_gray_plus1,
@@ -32,13 +32,12 @@ module sbt_enc_fifo_sva #(
     input logic             ram_wr_enable,
     input logic             rd_active,
     input logic             rd_peer_up,
-    input logic [PTR_W-1:0] rd_ptr,
-    input logic [PTR_W-1:0] rd_gray,
+    input logic [PTR_W-2:0] rd_frame,
+    input logic [PTR_W-2:0] rd_gray,  // frames
     input logic [PTR_W-1:0] rd_wr_ptr,
     input logic [PTR_W-1:0] rd_wr_sync,
     input logic [PTR_W-1:0] rd_wr_meta,
     input logic [     63:0] ram_head,
-    input logic [      2:0] stage_words,
     input logic [      1:0] stage_count,
     input logic             fifo_enable,
     input logic             frame_valid,
@@ -49,6 +48,9 @@ module sbt_enc_fifo_sva #(
 );
 
   localparam int LOG_W = PTR_W + 2;
+
+  // The read side moves by whole frames
+  wire [PTR_W-1:0] rd_ptr = {rd_frame, 1'b0};
   localparam int LOG_WORDS = 1 << LOG_W;
   localparam int EPOCHS = 16;
   localparam int EPOCH_SEARCH = 8;
@@ -148,7 +150,7 @@ module sbt_enc_fifo_sva #(
 
   a_rd_gray_code :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
-      rd_gray == (rd_ptr ^ (rd_ptr >> 1)));
+      rd_gray == (rd_frame ^ (rd_frame >> 1)));
 
   a_rd_gray_step :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) rd_peer_up && $past(
@@ -159,7 +161,7 @@ module sbt_enc_fifo_sva #(
 
   a_stage_bound :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
-      stage_words <= 3'd4 && stage_count <= 2'd2 && stage_words >= {stage_count, 1'b0});
+      stage_count <= 2'd2);
 
   a_no_frame_in_reset :
   assert property (@(posedge clk_fabric) fabric_started && !rst_fabric_n |-> !frame_valid);
@@ -182,8 +184,16 @@ module sbt_enc_fifo_sva #(
   wire [PTR_W-1:0] rd_wr_meta_ahead = gray_to_bin(rd_wr_meta) - rd_ptr;
   wire [PTR_W-1:0] rd_wr_ptr_ahead = rd_wr_ptr - rd_ptr;
   wire [PTR_W-1:0] rd_wr_source_ahead = wr_ptr - rd_ptr;
-  wire [PTR_W-1:0] wr_rd_sync_ahead = gray_to_bin(wr_rd_sync) - wr_rd_ptr;
-  wire [PTR_W-1:0] wr_rd_meta_ahead = gray_to_bin(wr_rd_meta) - wr_rd_ptr;
+  function automatic logic [PTR_W-1:0] frame_gray_to_words(logic [PTR_W-2:0] gray);
+    logic [PTR_W-2:0] frames;
+    for (int bit_index = 0; bit_index < PTR_W - 1; bit_index++) begin
+      frames[bit_index] = ^(gray >> bit_index);
+    end
+    return {frames, 1'b0};
+  endfunction
+
+  wire [PTR_W-1:0] wr_rd_sync_ahead = frame_gray_to_words(wr_rd_sync) - wr_rd_ptr;
+  wire [PTR_W-1:0] wr_rd_meta_ahead = frame_gray_to_words(wr_rd_meta) - wr_rd_ptr;
   wire [PTR_W-1:0] wr_rd_source_ahead = rd_ptr - wr_rd_ptr;
   wire [PTR_W-1:0] wr_ptr_ahead = wr_ptr - wr_rd_ptr;
 
@@ -770,16 +780,15 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .wr_free_step (sbt_fifo_wr_free_step),
     .wr_store     (sbt_fifo_wr_store),
     .wr_back_idle (sbt_fifo_wr_back_idle),
-    .ram_wr_enable(u_ram.u_macro.wen_in),
+    .ram_wr_enable(u_ram_even.u_macro.wen_in | u_ram_odd.u_macro.wen_in),
     .rd_active    (sbt_fifo_rd_active),
     .rd_peer_up   (sbt_fifo_rd_peer_up),
-    .rd_ptr       (sbt_fifo_rd_ptr),
+    .rd_frame     (sbt_fifo_rd_ptr),
     .rd_gray      (sbt_fifo_rd_gray),
     .rd_wr_ptr    (sbt_fifo_rd_wr_ptr),
     .rd_wr_sync   (sbt_fifo_rd_wr_gray),
     .rd_wr_meta   (u_wr_ptr_sync.sync_meta),
-    .ram_head     (u_ram.u_macro.mem[sbt_fifo_rd_addr]),
-    .stage_words  (sbt_fifo_stage_words),
+    .ram_head     (u_ram_even.u_macro.mem[sbt_fifo_rd_addr]),
     .stage_count  (sbt_fifo_stage_count),
     .fifo_enable  (fifo_enable),
     .frame_valid  (frame_valid),
