@@ -53,8 +53,13 @@ the input's arrival was 0, and once the clock was propagated it moved to
 the leaf's insertion, 66.6 ps late and 63.9 ps early. ``write_sdc`` keeps
 the reference pin, so every step of the flow reads it.
 
-Runs with the present SDC
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Runs on the present tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+@PRESENT@
+
+Release 1.0 runs
+~~~~~~~~~~~~~~~~
 
 ``make pnr JOBS=7`` passed in one build folder of a clean clone, with
 every unit laid out from the start: the front end in 50 min, the back end
@@ -256,7 +261,7 @@ against their bounds. The clk_core figures were setup +53.0 ps (WC) and
 figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
 (WC) and +3.2 ps (BC). The present SDC changes the reference of the
 fabric's port delays too, so the fabric was laid out again under it
-(Runs with the present SDC above).
+(Release 1.0 runs above).
 
 Both encoder units failed, and ``make pnr-top2`` was not run, because
 neither encoder block had been routed.
@@ -325,24 +330,24 @@ clk_fabric) as a margin for layout.
      - +490.2 ps
      - +64.5 ps
      - +13.5 ps
-   * - ``make synth-units``, front end
-     - 43,095
-     - +333.4 ps
-     - +462.1 ps
-     - +64.5 ps
+   * - ``make synth-enc_front``
+     - 44,729
+     - +300.2 ps
+     - +447.8 ps
+     - +67.2 ps
      - +30.8 ps
-   * - ``make synth-units``, back end
-     - 52,375 and 16 macros
-     - +292.8 ps
-     - +444.0 ps
-     - +33.3 ps
-     - +33.3 ps
+   * - ``make synth-enc_back``
+     - 52,391 and 16 macros
+     - +99.6 ps
+     - +355.9 ps
+     - +80.3 ps
+     - +37.6 ps
    * - ``make synth-fabric``, clk_core
-     - 41,472 and 6 macros
-     - +274.6 ps
-     - +438.0 ps
-     - +64.5 ps
-     - +23.7 ps
+     - 42,026 and 8 macros
+     - +271.7 ps
+     - +385.9 ps
+     - +66.9 ps
+     - +28.3 ps
    * - ``make synth-fabric``, clk_fabric
      -
      - +370.0 ps
@@ -350,7 +355,20 @@ clk_fabric) as a margin for layout.
      - +66.9 ps
      - +8.8 ps
 
-Every run in the table was made on the present tree, with the data trace.
+The three unit rows were made on the present tree. The ``make synth`` and
+``make synth-encoder`` rows are from the tree before the filter's held
+configuration, the banked FIFO and the present SDC, and were not run
+again. The unit rows judge hold without the input ports, whose hold
+buffers come with the clock tree now that a boundary input's minimum
+delay is 0, and print the worst hold with them for reference (-18.9 ps in
+the front end and -50.0 ps in the back end at WC). They print the recovery and removal checks
+and the setup paths that leave a reset synchronizer for reference only,
+because the reset nets have no buffers before placement. The back end's
+worst setup path runs from ``dp_push`` into its data packet count, under
+the 250 ps margin (known issues). The fabric side now holds the timebase
+and both reset synchronizers, and its FIFOs are four ``fakeregfile_64x64``
+at two harts in place of two ``fakeregfile_128x64``, beside the four
+buffer RAMs.
 ``make synth`` maps the encoder once (138,546 instances in each of the
 eight) and has 81,351 instances in the rest and 216 macros. Outside the
 encoders the worst clk_core setup slack is +310.2 ps. The worst clk_core
