@@ -56,7 +56,15 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-@PRESENT@
+``make pnr`` has not passed on the present tree. ``make pnr-enc_back``
+(``JOBS=6``) ran on it through the clock tree and global routing and was
+stopped in the detailed router's first pass, at 60% with 8,479
+violations after 18 minutes and 19.9 GB, to free the machine. After the
+clock tree the worst setup slack was +0.61 ps (WC) with 1,700 hold
+buffers inserted, the first the back end has needed, because a boundary
+input's minimum delay is now 0. Global routing had no overflow (26.6% of
+the resources), and afterwards the worst setup slack was +1.59 ps (WC)
+with 54,457 cells. The front end and the fabric side were not laid out.
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~

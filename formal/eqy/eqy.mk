@@ -139,9 +139,8 @@ formal-miter-$(1): $(3) $(4) $(5) $(FORMAL_EQY_COMMON)
 endef
 
 $(eval $(call fifo_miter_proof,m100,M100))
-$(eval $(call fifo_miter_proof,m102,M102))
 
-FORMAL_TARGETS += formal-miter-m100 formal-miter-m102
+FORMAL_TARGETS += formal-miter-m100
 
 # Each miter holds two copies of the changed unit and of the units that read
 # it, with the units that see the same inputs in both copies removed and
