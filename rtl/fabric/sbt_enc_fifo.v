@@ -103,7 +103,12 @@ module sbt_enc_fifo (
   reg  [          PTR_W-1:0] sbt_fifo_wr_room_clear_less1;
   reg                        sbt_fifo_wr_wrote;  // that pointer took a write
   reg                        sbt_fifo_wr_cleared;  // or was cleared
+  // Both free count candidates are kept as nets, because otherwise
+  // synthesis folds the peer-up clear and the registered selects into the
+  // write valid's select, and that path misses the 250 ps margin.
+  (* keep *)
   reg  [          PTR_W-1:0] sbt_fifo_wr_free_hold;
+  (* keep *)
   reg  [          PTR_W-1:0] sbt_fifo_wr_free_step;
   wire [ SBT_FAB_FREE_W-1:0] sbt_fifo_wr_free_next;
   wire [     RAM_ADDR_W-1:0] sbt_fifo_wr_addr;
