@@ -80,8 +80,8 @@ FORMAL_TARGETS += formal-eqy formal-eqy-m060 formal-eqy-m079
 formal-eqy: formal-eqy-m048-hit formal-eqy-m048-index
 
 # FIFO READ STAGE
-# M100 and M102 change the reset of the FIFO's read stage, whose two clocks
-# eqy cannot model. Each is proved by a SymbiYosys miter of the FIFO and the
+# M100 changes the reset of the FIFO's read stage, whose two clocks eqy
+# cannot model. It is proved by a SymbiYosys miter of the FIFO and the
 # mutated copy from reset, at full size, with the clocks turned into load
 # enables. The gate copy is the mutated file with its module renamed. The
 # arguments are the row in lower case and the row.

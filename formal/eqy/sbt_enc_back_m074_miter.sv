@@ -246,7 +246,8 @@ module sbt_enc_back_m074_miter (
   assign u_gate_fifo.u_wr_ptr_sync.sync_late = u_gold_fifo.u_wr_ptr_sync.sync_late;
   assign u_gate_fifo.u_busy_sync.sync_late = u_gold_fifo.u_busy_sync.sync_late;
   assign u_gate_fifo.u_ovf_sync.sync_late = u_gold_fifo.u_ovf_sync.sync_late;
-  assign u_gate_fifo.u_ram.u_macro.read_word = u_gold_fifo.u_ram.u_macro.read_word;
+  assign u_gate_fifo.u_ram_even.u_macro.read_word = u_gold_fifo.u_ram_even.u_macro.read_word;
+  assign u_gate_fifo.u_ram_odd.u_macro.read_word = u_gold_fifo.u_ram_odd.u_macro.read_word;
 
   // POWER-ON STATE
   // Flops without a reset start alike in both copies, except the gate's
@@ -254,8 +255,7 @@ module sbt_enc_back_m074_miter (
   always @(*) begin
     if (step_zero) begin
       assume (u_gate_fifo.sbt_fifo_entry_flags == u_gold_fifo.sbt_fifo_entry_flags);
-      assume (u_gate_fifo.sbt_fifo_stage_low == u_gold_fifo.sbt_fifo_stage_low);
-      assume (u_gate_fifo.sbt_fifo_stage_low_entry == u_gold_fifo.sbt_fifo_stage_low_entry);
+      assume (u_gate_fifo.sbt_fifo_rd_entry_s1 == u_gold_fifo.sbt_fifo_rd_entry_s1);
       assume (u_gate_fifo.sbt_fifo_stage_head == u_gold_fifo.sbt_fifo_stage_head);
       assume (u_gate_fifo.sbt_fifo_stage_head_entry == u_gold_fifo.sbt_fifo_stage_head_entry);
       assume (u_gate_fifo.sbt_fifo_stage_next == u_gold_fifo.sbt_fifo_stage_next);
@@ -367,12 +367,8 @@ module sbt_enc_back_m074_miter (
     assert (u_gate_fifo.sbt_fifo_rd_ptr == u_gold_fifo.sbt_fifo_rd_ptr);
     assert (u_gate_fifo.sbt_fifo_rd_gray == u_gold_fifo.sbt_fifo_rd_gray);
     assert (u_gate_fifo.sbt_fifo_rd_en_req == u_gold_fifo.sbt_fifo_rd_en_req);
-    assert (u_gate_fifo.sbt_fifo_stage_words == u_gold_fifo.sbt_fifo_stage_words);
     assert (u_gate_fifo.sbt_fifo_rd_valid_s1 == u_gold_fifo.sbt_fifo_rd_valid_s1);
-    assert (u_gate_fifo.sbt_fifo_rd_odd_s1 == u_gold_fifo.sbt_fifo_rd_odd_s1);
     assert (u_gate_fifo.sbt_fifo_rd_entry_s1 == u_gold_fifo.sbt_fifo_rd_entry_s1);
-    assert (u_gate_fifo.sbt_fifo_stage_low == u_gold_fifo.sbt_fifo_stage_low);
-    assert (u_gate_fifo.sbt_fifo_stage_low_entry == u_gold_fifo.sbt_fifo_stage_low_entry);
     assert (u_gate_fifo.sbt_fifo_stage_count == u_gold_fifo.sbt_fifo_stage_count);
     assert (u_gate_fifo.sbt_fifo_stage_head == u_gold_fifo.sbt_fifo_stage_head);
     assert (u_gate_fifo.sbt_fifo_stage_head_entry == u_gold_fifo.sbt_fifo_stage_head_entry);

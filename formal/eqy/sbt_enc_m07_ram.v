@@ -1,11 +1,11 @@
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input  wire        rclk,
     input  wire        ren_in,
-    input  wire [ 6:0] raddr_in,
+    input  wire [ 5:0] raddr_in,
     output wire [63:0] rdata_out,
     input  wire        wclk,
     input  wire        wen_in,
-    input  wire [ 6:0] waddr_in,
+    input  wire [ 5:0] waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in
 );
