@@ -791,7 +791,7 @@ hart with identical logic.
      - ``make formal-fifo``
    * - FIFO words and entry flags
      - core to fabric
-     - two-clock RAM and flops read behind the write pointer
+     - two two-clock RAMs banked by word parity, and flops, read a frame at a time behind the write pointer
      - ``make formal-fifo``
    * - reset handshake, core side up and seen (``sbt_fifo_wr_up``,
        ``sbt_fifo_wr_seen``)

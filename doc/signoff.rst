@@ -572,7 +572,7 @@ blocks, so continuous assignments have no points of their own.
   bounded to depth 18. A cover reaches every barrier kind, an empty
   interval and an aligned SYNC after data, and the same rules run as SVA
   in the former's unit test and at the top level;
-* the equivalence of 16 mutants, by eqy or by SymbiYosys miters of the
+* the equivalence of 15 mutants, by eqy or by SymbiYosys miters of the
   original and the mutated unit from one reset, as the table below gives;
 * the lag proof and the difference cover of the waived M094 (``make
   formal-miter-m094-lag``, ``make formal-miter-m094``) and the FIFO's
@@ -593,7 +593,6 @@ M074    miter    ``make formal-miter-m074``
 M075    miter    ``make formal-miter-m075``
 M085    miter    ``make formal-miter-m085-unit`` (timebase) and ``make formal-miter-m085`` (timebase and front end)
 M100    miter    ``make formal-miter-m100``
-M102    miter    ``make formal-miter-m102``
 M104    miter    ``make formal-miter-m104``
 M116    miter    ``make formal-miter-m116``
 M118    miter    ``make formal-miter-m118``
@@ -601,10 +600,10 @@ M118    miter    ``make formal-miter-m118``
 
 ``make mutants`` runs every row of the mutant table
 (``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
-applied only to a copy of the RTL. The table has 118 rows (65 control,
-53 data). 101 are killed, 16 are proved equivalent (M004, M017, M040,
-M048, M053, M060, M066, M074, M075, M079, M085, M100, M102, M104, M116,
-M118), 1 is waived (M094) and none survives, each with its reason in the
+applied only to a copy of the RTL. The table has 115 rows, after M030,
+M101 and M102 left it because the banked FIFO no longer has their lines.
+99 are killed, 15 are proved equivalent (M004, M017, M040, M048, M053,
+M060, M066, M074, M075, M079, M085, M100, M104, M116, M118), 1 is waived (M094) and none survives, each with its reason in the
 table's note column. The rows from M103 on were drawn on the lines that
 the data trace added or changed.
 M074, M075 and M104 change an idle or clear flop only in the first cycle
