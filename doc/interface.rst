@@ -651,7 +651,10 @@ lost or repeated. The interleaving of harts is free, within the weighted
 round robin: each hart in turn, from hart 0 upward, sends up to its weight
 plus one frames that are ready, one frame a cycle. A FIFO that holds whole
 frames offers one every cycle, so a busy hart's turn lasts its weight plus
-one frames and the shares of busy harts follow their weights plus one.
+one frames and the shares of busy harts follow their weights plus one. An
+encoder writes at most one word a core cycle, so at the nominal clocks
+one hart fills at most three quarters of the fabric cycles once its
+FIFO's backlog is gone.
 
 On-chip buffer sink
 -------------------
