@@ -370,11 +370,11 @@ registered accept. Two counts subtracted in the same cycle are not enough,
 because synthesis merges the subtractions and the valid lands in their
 carry chain.
 
-The word and its entry flag are stored in the slot at the write pointer in
-every cycle in which the free count shows room, the write side of the
+The word and its entry flag are stored in the slot at the write pointer, in
+the bank that its low bit selects, in every cycle in which the free count shows room, the write side of the
 crossing is up and the back end is busy, whether or not the valid is
 asserted. Only the pointer waits for the valid, so the valid does not
-reach the macro's write gating. A word stored without the valid lies
+reach the macros' write gating. A word stored without the valid lies
 beyond the write pointer, where the read side never looks, and the next
 store replaces it.
 

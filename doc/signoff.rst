@@ -560,8 +560,8 @@ blocks, so continuous assignments have no points of their own.
   core edge 19 on delivered within 5 fabric cycles and none at edges 1 to
   11) and the overflow count (bounded, 30 steps), each over its ratio
   range by a tick-ratio monitor;
-* funnel order, layout, progress, flush, discard and session start by
-  k-induction (depth 3);
+* funnel order, layout, progress, flush, discard, session start and the
+  weighted turns against a reference arbiter by k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
 * the former's interval rule (``make formal-former``) with data trace
   on: token k is taken before barrier k is written and nothing past it is
