@@ -20,8 +20,8 @@ module sbt_enc_fifo_sva #(
     input logic [PTR_W-1:0] wr_ptr,
     input logic [PTR_W-1:0] wr_gray,
     input logic [PTR_W-1:0] wr_rd_ptr,
-    input logic [PTR_W-2:0] wr_rd_sync,  // frames
-    input logic [PTR_W-2:0] wr_rd_meta,  // frames
+    input logic [PTR_W-2:0] wr_rd_sync,     // frames
+    input logic [PTR_W-2:0] wr_rd_meta,     // frames
     input logic [      7:0] wr_free,
     input logic [PTR_W-1:0] wr_ptr_plus1,
     input logic [PTR_W-1:0] wr_gray_plus1,
@@ -33,7 +33,7 @@ module sbt_enc_fifo_sva #(
     input logic             rd_active,
     input logic             rd_peer_up,
     input logic [PTR_W-2:0] rd_frame,
-    input logic [PTR_W-2:0] rd_gray,  // frames
+    input logic [PTR_W-2:0] rd_gray,        // frames
     input logic [PTR_W-1:0] rd_wr_ptr,
     input logic [PTR_W-1:0] rd_wr_sync,
     input logic [PTR_W-1:0] rd_wr_meta,
@@ -160,8 +160,7 @@ module sbt_enc_fifo_sva #(
   ) <= 1);
 
   a_stage_bound :
-  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
-      stage_count <= 2'd2);
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) stage_count <= 2'd2);
 
   a_no_frame_in_reset :
   assert property (@(posedge clk_fabric) fabric_started && !rst_fabric_n |-> !frame_valid);
