@@ -402,6 +402,28 @@ front end holds ``fe_idle`` low from the admission of a group until the
 credit of its last entry has returned, so ``enc_idle`` never reads idle
 with data in flight.
 
+The FIFO keeps its 128 words in two ``fakeregfile_64x64`` register files
+banked by word parity, so words 2k and 2k + 1, which make frame k, sit in
+row k mod 64 of the even and the odd bank. The write side stores one word
+a core cycle into the bank that the low bit of its pointer selects. The
+read side reads the same row of both banks in one fabric cycle, so it
+takes a whole frame a cycle.
+
+- The write pointer crosses as a gray count of words. The read side reads
+  frame k once the crossed pointer covers both of its words.
+- The read pointer moves by whole frames, so it crosses back as a gray
+  count of frames, and the write side doubles it for its free count.
+- The entry flag of frame k sits in flops, is written with the even word
+  and is read with the frame.
+- The macros hold their outputs until the next read, so the frame read
+  last counts as a third stager slot beside the two frames in flops. A
+  read is issued while a written frame waits and that slot is empty or
+  the flops have room. The funnel's ready therefore never reaches the
+  read enable, and a hart whose FIFO holds frames offers one every fabric
+  cycle.
+- While the other side is down, each side clears its own pointer, and the
+  read side also empties the stager.
+
 ``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
 with 65% of the core period outside the unit on every boundary port.
 
