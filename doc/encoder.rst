@@ -2,13 +2,16 @@ Encoder microarchitecture
 =========================
 
 Each hart has one ``sbt_encoder`` on ``clk_core``. It is split at its
-queues, and it is built as three layout units: the front end
-(``sbt_frontend``), the data unit (``sbt_enc_data``), which holds the data
-queue and the data compressor, and the back-end unit (``sbt_enc_back``),
-which holds the main and barrier queues (``sbt_evq``, ``sbt_bq``), the
-data packet output queue and the back end (``sbt_backend``). The data unit
-is used only while data trace is on (see Front-end data items, Data unit
-and Back-end data path).
+queues into three units: the front end (``sbt_frontend``), the data unit
+(``sbt_enc_data``), which holds the data queue and the data compressor,
+and the back-end unit (``sbt_enc_back``), which holds the main and barrier
+queues (``sbt_evq``, ``sbt_bq``), the data packet output queue and the
+back end (``sbt_backend``). Every port between them is registered. The
+front end and the back-end unit are layout units, whose ports to the data
+unit the SDC constrains as unit boundaries, and the data unit has no
+layout target of its own (Layout below). The data unit is used only
+while data trace is on (see Front-end data items, Data unit and Back-end
+data path).
 
 The front end (``sbt_frontend``) takes one group a cycle and never
 stalls. It holds the ingress, the filter, sync control, the branch map
@@ -113,10 +116,12 @@ The filter keeps its own copy of the VA, the privilege mask and the
 comparator registers, with the addresses in canonical form. The copy
 follows the ports while the enable is low in stages 1 to 3 and holds
 otherwise, so every group judged under an enable sees that session's
-values. The ingress samples the rest when the enable reaches stage 4, and
-the data unit and the back end sample theirs in the cycle ``hart_enable``
-rises and hold them through the drain that follows. While ``fabric_reset`` is high the encoder clears
-its queues, maps and carries, holds ``stall`` low and ignores the retire
+values. The privilege mask is read in stage 1 only, so its copy follows
+the ports as soon as the enable is low there. The ingress samples the rest
+when the enable reaches stage 4, and the data unit and the back end sample
+theirs in the cycle ``hart_enable`` rises and hold them through the drain
+that follows. While ``fabric_reset`` is high the encoder clears its
+queues, maps and carries, holds ``stall`` low and ignores the retire
 lanes.
 
 Main entry
@@ -376,14 +381,8 @@ crossing is up and the back end is busy, whether or not the valid is
 asserted. Only the pointer waits for the valid, so the valid does not
 reach the macros' write gating. A word stored without the valid lies
 beyond the write pointer, where the read side never looks, and the next
-store replaces it.
-
-==============================================  ========  ===========
-result (``make synth-fabric``, slow corner)     measured  design rule
-==============================================  ========  ===========
-worst setup slack of a path from the valid      337.7 ps  250 ps
-worst ``clk_core`` setup slack                  274.6 ps  250 ps
-==============================================  ========  ===========
+store replaces it. Sign-off, section Synthesis before placement, gives
+the slack of the paths from the valid (``make synth-fabric``).
 
 The back end counts as busy while the FIFO's registered copy of
 ``back_idle`` is low. ``back_idle`` is the registered idle of the back-end
@@ -425,34 +424,8 @@ takes a whole frame a cycle.
   read side also empties the stager.
 
 ``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
-with 65% of the core period outside the unit on every boundary port.
-
-==========================================  ========  ===========
-result (``make synth-enc_back``)            measured  design rule
-==========================================  ========  ===========
-worst setup slack, slow corner              286.0 ps  250 ps
-worst setup slack, fast corner              444.0 ps  0 ps
-worst hold slack, slow and fast corners     33.3 ps   0 ps
-cells, macros not counted                   40,064
-==========================================  ========  ===========
-
-The worst setup path runs from ``me_push`` into the main queue's write
-pointer.
-
-The table gives the two wide enables as built, driven from flops
-(after), and decoded from the pass selection and the packet window
-(before), both timed in the same netlist. Each is the net that selects
-the hold path of the load muxes in front of its register, and its slack
-is that of the worst path through the net to those flops at the slow
-corner. Levels count the gates from the launching flop to the net, not
-counting buffers.
-
-================  =====  ==============  =============  ============  ===========
-enable            flops  levels before   levels after   slack before  slack after
-================  =====  ==============  =============  ============  ===========
-``evq_pop``       206    11              3              746.3 ps      880.6 ps
-``former_ready``  557    16              3              396.2 ps      1186.5 ps
-================  =====  ==============  =============  ============  ===========
+with the boundary delays of the SDC on every boundary port (Port delays
+below). Sign-off, section Synthesis before placement, gives its figures.
 
 Front-end credits and unit boundary
 -----------------------------------
@@ -535,20 +508,9 @@ Sync control decodes the call and return classes in stage 4, so stage 5
 passes decoded classes, not record kinds, into the return stack.
 
 ``make synth-enc_front`` times the front end alone, flattened, with the
-SDC's boundary delays. The table gives its figures with the measures of
-this section (after) and without them (before). Our rule before placement
-is that every path keeps 15% of its period, so that layout has room for
-wire and clock skew.
-
-==========================  ===========  ===========  ===========
-measurement                 before       after        target
-==========================  ===========  ===========  ===========
-setup slack, WC             -594.9 ps    +312.4 ps    250 ps
-setup slack, BC             -543.6 ps    +454.0 ps    0 ps
-hold slack, WC              +64.5 ps     +64.5 ps     0 ps
-hold slack, BC              +32.6 ps     +32.6 ps     0 ps
-instances                   37,323       39,474
-==========================  ===========  ===========  ===========
+SDC's boundary delays. Sign-off, section Synthesis before placement,
+gives its figures against the margin that every path must keep before
+placement.
 
 Synthesis
 ---------
@@ -623,10 +585,10 @@ The two-hart build is laid out unit by unit from one config and one SDC.
 * ``make pnr-fabric`` lays out the fabric side at two harts and 16 KB from
   the main config.
 
-``make pnr-top2`` lays out ``sbt_top`` at two harts with two of each
-encoder unit as hardened blocks and the fabric side at the top level. It
-is the joined check of the unit boundaries, because the parent's clock
-tree balances the blocks by their clock-tree models.
+The data unit has no block config, so ``make pnr`` does not lay it out,
+and in ``make pnr-top2`` it is placed at the parent's top level with the
+fabric side. Sign-off, section Layout, lists the layout targets and what
+each one checks.
 
 Port delays
 ~~~~~~~~~~~
@@ -678,8 +640,8 @@ insertion. The insertion differs by corner and by unit (the fabric's
 clk_core tree is shallower than an encoder unit's), so one fixed latency
 figure would not do. The maximum delays between the two clocks and to a
 gray output port still ignore clock latency. Each unit's report prints
-its insertion at each corner. After routing, the back end's flops see up
-to about 60 ps (WC) and 41 ps (BC) more insertion than the front end's.
+its insertion at each corner, and Sign-off, section Layout, gives the
+routed figures.
 
 The two paths below are a boundary input and a boundary output of the
 front end at 600 MHz (1,667 ps). ``evq_take`` goes straight into the
@@ -691,25 +653,23 @@ valid 1,083.6 ps before the next edge, at 583.4 ps, and is held from the
 edge at 0. After the clock tree every figure adds the reference leaf's
 insertion at that corner, late for setup and early for hold.
 
-================================  ===========  =========================  =========================
-check                             before CTS   after routing, WC          after routing, BC
-================================  ===========  =========================  =========================
-reference insertion, late         0            282.8 ps                   170.0 ps
-reference insertion, early        0            267.0 ps                   160.4 ps
-``evq_take`` setup arrival        1,083.6 ps   1,083.6 ps + late          1,083.6 ps + late
-``evq_take`` hold arrival         0 ps         early                      early
-``me_push`` setup required        583.4 ps     583.4 ps + late            583.4 ps + late
-``me_push`` hold required         0 ps         early                      early
-================================  ===========  =========================  =========================
+==============================  ==================  ==========================
+check                           before the tree     after the tree
+==============================  ==================  ==========================
+``evq_take`` setup arrival      1,083.6 ps          1,083.6 ps + late
+``evq_take`` hold arrival       0                   early
+``me_push`` setup required      583.4 ps            583.4 ps + late
+``me_push`` hold required       0                   early
+==============================  ==================  ==========================
 
-The insertion figures are printed by the sign-off check of ``make
-pnr-enc_front``. The capturing flop of ``evq_take`` and the launching flop
-of ``me_push`` hang on the same tree as the reference leaf, so after the
-tree each path keeps its 583.4 ps less the difference between its own
-leaf and the reference leaf. An input's hold margin is what its own
-path gives less the difference between its leaf and the reference leaf,
-and the flow adds hold buffers where that falls short, at the clock tree
-step. Timed from the
+Late and early are the reference leaf's insertion at the corner, which
+the sign-off check of each unit prints. The capturing flop of
+``evq_take`` and the launching flop of ``me_push`` hang on the same tree
+as the reference leaf, so after the tree each path keeps its 583.4 ps less
+the difference between its own leaf and the reference leaf. An input's
+hold margin is what its own path gives less the difference between its
+leaf and the reference leaf, and the flow adds hold buffers where that
+falls short, at the clock tree step. Timed from the
 ideal edge instead, every boundary input would need about 300 ps of hold
 buffers (Design review, R23 to R25).
 
@@ -760,10 +720,8 @@ clock and reset                             top, left of the macro row
 every output                                right, between the macro rows
 ==========================================  ====================================
 
-We keep the rows because they let the block stop at M5. A floorplan of
-four macro columns routed up to M6 also meets timing, but it needs 865
-hold buffers and leaves the parent only M7 over the block (Sign-off,
-section Layout).
+The rows let the block stop at M5, so M6 and M7 over it stay free for
+the parent.
 
 Block reuse
 ~~~~~~~~~~~
@@ -788,18 +746,6 @@ again. The hash covers exactly what a unit's layout reads:
 Note that the hash does not cover the flow, the tools or the platform
 files.
 
-Report
-~~~~~~
-
-``make pnr-report`` reads the build folder and prints one row for each
-unit of ``make pnr``: the front end and the back end under their block
-nicknames and the fabric side. The two-hart parent gets a row too when
-``PNR_REPORT_UNITS`` names ``top2``. A row gives the worst and total
-negative setup and hold slack at each corner, the worst slack of each gray
-bus's maximum delay check, the clock insertion (minimum and maximum at
-each corner), cells, macros, area, utilization, the DRC count, run time
-and peak memory. The report fails on a missing unit, report or section.
-
 Front-end data items
 --------------------
 
@@ -823,7 +769,7 @@ Data credits
 ~~~~~~~~~~~~
 
 Admission keeps a third credit count beside the main and barrier counts,
-for the data queue (SBT_DQ_DEPTH, 64 entries). A group is charged one
+for the data queue (``SBT_DQ_DEPTH`` entries). A group is charged one
 entry for each traced item, or one entry when it has barriers and no item.
 One credit is held back for a periodic SYNC, as for the barrier queue,
 because stage 5 can place that SYNC in a group that has neither an item
@@ -831,10 +777,10 @@ nor a barrier, and the group then needs a count entry. A group refused by
 any of the three queues is dropped whole and starts an overflow like any
 other.
 
-The overflow marker also waits for 6 data credits (its own count entry,
-the held-back credit and four entries for the first group after it). A
-stop marker that closes an open trace writes one count entry, and it waits
-for 2 data credits.
+The overflow marker also waits for data credits (Interface
+specification, section Overflow and stall), enough for its own count
+entry, the held-back credit and four entries for the first group after
+it. A stop marker that closes an open trace writes one count entry.
 
 The data unit returns its take (0 to 4 entries) through a register, and
 the take selects one of five precomputed sums, so it reaches only the
@@ -842,7 +788,7 @@ credit flops. Credits are one cycle conservative, as for the other queues.
 ``fe_idle`` also needs every data credit back.
 
 With the data mode off no entry is written and no data credit is charged
-or checked, so every stream stays as it was.
+or checked, so the stream is that of a hart without data trace.
 
 Forming the data-queue entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -869,19 +815,19 @@ count.
 Stall threshold of the data queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Stall rises when the free data credits, less this cycle's charges, fall
-below 18 plus 4 for each group in stages 1 to 3. The 18 covers four groups
-of four entries after the stall decision (three that the core presents
-after the registered ``stall`` and one because the decision is a cycle
-old) and two held-back credits. The marker in stall mode also waits until
-the data credits are above that threshold. The threshold counts only while
-the data mode is on.
+Interface specification, section Overflow and stall, gives the data
+queue's threshold. Its fixed part covers four groups of four entries after
+the stall decision (three that the core presents after the registered
+``stall`` and one because the decision is a cycle old) and two held-back
+credits, and each group in stages 1 to 3 adds four entries. The marker in
+stall mode also waits until the data credits are above that threshold.
+The threshold counts only while the data mode is on.
 
-Stage table changes
-~~~~~~~~~~~~~~~~~~~
+Data work by stage
+~~~~~~~~~~~~~~~~~~
 
 ==========  =========================================================
-stage       added work
+stage       data work
 ==========  =========================================================
 1           memory records registered, table index formed
 4           item selection by mode, data demand, data-queue admission
@@ -903,8 +849,8 @@ four items in every group while the data queue drains one entry a cycle.
 Data unit
 ---------
 
-The data unit (``sbt_enc_data``) is a layout unit of its own between the
-front end and the back end. It holds the data queue (``sbt_dq``) and the
+The data unit (``sbt_enc_data``) sits between the front end and the
+back-end unit. It holds the data queue (``sbt_dq``) and the
 data compressor (``sbt_dcmp``). The front end writes one entry for each
 traced item, or one count entry for a group with barriers and no item. The
 compressor turns each entry into data packets and tokens for the back
@@ -1037,8 +983,8 @@ than four entries.
 
 The first output entry leaves on ``dp_push`` 10 cycles at the earliest
 after its entry is presented on ``dq_push``: 2 cycles to the macro write,
-2 to the bank buffer, then s0 to s5 and the output register. The back
-end's idle margin needs at least 4.
+2 to the bank buffer, then s0 to s5 and the output register (Back-end
+idle below).
 
 Idle rule
 ~~~~~~~~~
@@ -1135,8 +1081,8 @@ sub-stream in step with the tokens:
 
 The former keeps taking data packets while a pass waits for its token, and
 the data unit needs only output space from the former, so the two cannot
-deadlock. With data trace off, no entry is ever offered, no pass waits,
-and the former runs cycle for cycle as before.
+deadlock. With data trace off, no entry is ever offered and no pass
+waits.
 
 Data config byte
 ~~~~~~~~~~~~~~~~
@@ -1146,18 +1092,9 @@ hart configuration. While the mode is not off, it sets bit 15 of the sync
 config, and the former places the data config byte (mode in bits 1:0,
 table code in bits 3:2) after the two config bytes of every SYNC and of
 the sync contents of every TRAP. With the mode off, the byte is left out
-and bit 15 is 0.
-
-=====================  ======================  =====================
-packet                 data trace off (bytes)  data trace on (bytes)
-=====================  ======================  =====================
-SYNC                   16 + A                  17 + A
-TRAP                   17 + A + L              18 + A + L
-largest (TRAP, VA 64)  33                      34
-=====================  ======================  =====================
-
-A is the full address length, ceil(VA/8), and L is the epc length, 1 to 8.
-A TRAP of 34 bytes leaves the former in three beats.
+and bit 15 is 0. Packet format, section Header codes, gives the packet
+lengths. The longest packet, a TRAP at VA 64 with data trace on, is 34
+bytes and leaves the former in three beats.
 
 Back-end idle
 ~~~~~~~~~~~~~
@@ -1174,4 +1111,5 @@ output queue in cycle d+1, in the former's data beat register in cycle
 d+2, at the packer in cycle d+3 and at ``fifo_wr_valid`` in cycle d+4 at
 the earliest. The data unit's first entry leaves on ``dp_push`` no earlier
 than cycle 10 (see Data unit), so the first data word comes no earlier
-than cycle 14, eleven cycles after the store is enabled.
+than cycle 14. Interface specification, section Encoder FIFO writes,
+states the margin that this leaves.
