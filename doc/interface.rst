@@ -752,14 +752,8 @@ at most 32 core cycles and 4 fabric cycles after the fabric domain has
 left reset. The reset handshake of the FIFOs holds for a ``clk_fabric`` to
 ``clk_core`` frequency ratio from 0.4 to 2.5 (0.67 at the nominal clocks).
 That range rests on an argument over the synchronizer and hold count
-delays. The FIFO proof covers any phase, with either reset asserted at any
-time and any synchronizer bit free to take a new value one cycle late. It
-is unbounded for ratios from 0.5 to 2 and bounded at 36 solver steps (each
-an edge of either clock) for the whole range from 0.4 to 2.5. The cover of
-a reset between two deliveries needs 57 steps, so at the ends of the range
-that case is left to the reset tests. These run at both ends of the range
-as well as at the nominal clocks, with ``clk_core`` at 500 MHz and
-``clk_fabric`` at 200 MHz for 0.4, and at 400 MHz and 1 GHz for 2.5, and
+delays, and the FIFO proof covers it (see Clock crossings). The reset
+tests run at both ends of the range as well as at the nominal clocks, and
 each holds the restart to the 32 core cycles above. An APB transfer whose
 setup phase falls while the fabric domain is in reset or leaving it waits
 with PREADY low and then completes normally.
@@ -842,7 +836,11 @@ the lag bound of OVF_COUNT.
 
 * The FIFO delivers every hart's words in order, none lost or repeated,
   and a reset of either side loses only data that the specification lets
-  it lose (see Resets).
+  it lose (see Resets). Either reset may be asserted at any time. The
+  proof is unbounded for ratios from 0.5 to 2 and bounded at 36 solver
+  steps (each an edge of either clock) over the whole range from 0.4 to
+  2.5. Its cover of a reset between two deliveries needs 57 steps, so at
+  the ends of the range that case is left to the reset tests.
 * While ``time_gray`` keeps the tick rule, the converted timebase moves up
   by at most one count a core cycle and is always a value that
   ``time_gray`` held at one of the last 5 ``clk_core`` edges. Across a
@@ -878,8 +876,7 @@ the lag bound of OVF_COUNT.
   been up for 5 fabric cycles it lags the count by at most 5 fabric cycles.
   This proof is bounded at 30 steps, with either reset at any time but
   resets of the encoder's count at least 5 fabric cycles apart, and runs at
-  a width of 6 bits for the same reason as the timebase proof. An
-  unbounded run did not finish within 10 minutes.
+  a width of 6 bits for the same reason as the timebase proof.
 
 Requests that meet
 ------------------
