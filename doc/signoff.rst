@@ -20,8 +20,11 @@ SDC. It runs three units in turn:
 * ``make pnr-enc_back``, the encoder back end (``sbt_enc_back``, both
   queues with their macros and the back end to the packer) at 600 MHz;
 * ``make pnr-fabric``, the fabric side of the two-hart build (FIFOs,
-  funnel, 16 KB buffer, AXI writer, registers and timebase) in both clock
-  domains.
+  funnel, 16 KB buffer, AXI writer, registers, timebase and both reset
+  synchronizers) in both clock domains.
+
+The data unit (``sbt_enc_data``) has no layout target of its own, so
+``make pnr`` does not lay it out.
 
 Each unit's run is its own sign-off. After routing, every net must be
 routed with no router DRC violation, and setup and hold slack must be
@@ -36,9 +39,16 @@ STAGE=stage`` runs the sign-off check of one unit at one stage, also of a
 stopped run.
 
 ``make pnr-report`` reads the build folder and prints one row for each
-unit of ``make pnr``, with its slacks, DRC count, cells, utilization, clock insertion at
-each corner, run time and peak memory. It fails on a missing unit, report
-or section. The layout table of Sabang-TE (section Layout) holds its
+unit of ``make pnr``, and one for the two-hart parent when
+``PNR_REPORT_UNITS`` names ``top2``. A row gives the stage reached, the
+worst setup and hold slack of each clock at each corner, the worst
+recovery and removal slack, the router DRC count, cells, macros, area,
+utilization, the clock insertion at the flops at each corner, the hold
+buffers, run time, peak memory and the source hash of the run. The report
+fails on a missing unit, report or section, and on a unit whose sign-off
+is not met: a negative slack (the gray bus checks included), a DRC
+violation, a run that is not routed or not finished, or a hash that is
+not the tree's. The layout table of Sabang-TE (section Layout) holds its
 figures. The port delays, the floorplan and the block reuse rules are in
 Encoder microarchitecture, section Layout.
 
@@ -69,105 +79,41 @@ with 54,457 cells. The front end and the fabric side were not laid out.
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
 
-``make pnr JOBS=7`` passed in one build folder of a clean clone, with
-every unit laid out from the start: the front end in 50 min, the back end
-in 59 min and the fabric side in 41 min, 2 h 34 min in all, with a peak
-of 20.2 GiB in the back end's detailed router. For its first hour it
-shared the machine with the 2-core CI run (Continuous integration), and
-the gate-level encoder runs took two cores beside the fabric side's
-layout. Every unit's sign-off check passed, and ``make pnr-report``
-printed all three rows from the folder. Each unit gave exactly the
-slacks, cell counts and insertion of its earlier run described below,
-and each detailed router took the same number of passes from the same
-first count of violations.
+Release 1.0's tree, which has no data trace, passed ``make pnr JOBS=7``
+in one build folder of a clean clone, with every unit laid out from the
+start: the front end in 50 min, the back end in 59 min and the fabric
+side in 41 min, 2 h 34 min in all, with a peak of 20.2 GiB in the back
+end's detailed router. For its first hour it shared the machine with the
+2-core CI run (Continuous integration), and the gate-level encoder runs
+took two cores beside the fabric side's layout. Every unit's sign-off
+check passed, and ``make pnr-report`` printed all three rows from the
+folder. Each unit gave exactly the slacks, cell counts and insertion of
+an earlier run of the same sources, and each detailed router took the
+same number of passes from the same first count of violations, so the
+figures below hold for both.
 
 ``make pnr-enc_front`` routed the front end with every net routed and no
 router DRC violation. After routing it keeps setup +152.8 ps (WC) and
 +381.1 ps (BC) and hold +52.4 ps (WC) and +20.4 ps (BC) in clk_core, and
 its overflow count port keeps 236.2 ps (WC) and 327.9 ps (BC) of its
-gray-bus bound. No hold buffer was inserted, against 12,162 to 12,723 with
-the earlier SDC. It has 43,611 cells at 37.6% utilization (7,402 um2), and
-its flops see 255 to 298 ps (WC) and 152 to 182 ps (BC) of clock
-insertion, with the reference pin at 267.0 to 282.8 ps and 160.4 to 170.0
-ps. Global routing had no overflow, and detailed routing needed six passes
-to reach no violation (13,945 violations after the first). The run took 2
-h 44 min with a peak of 18.5 GiB on a machine shared with proofs and bench
-builds, and 50 min with a peak of 18.2 GiB in the ``make pnr`` run.
+gray-bus bound. No hold buffer was inserted. It has 43,611 cells at 37.6%
+utilization (7,402 um2), and its flops see 255 to 298 ps (WC) and 152 to
+182 ps (BC) of clock insertion, with the reference pin at 267.0 to 282.8
+ps and 160.4 to 170.0 ps. Global routing had no overflow, and detailed
+routing needed six passes to reach no violation (13,945 violations after
+the first).
 
-The back end's first two attempts with the present SDC failed in global
-routing.
-
-* Macro placer, 35% utilization. The clock tree step inserted 233 hold
-  buffers (8,527 with the earlier SDC), with setup +90.3 ps (WC) and hold
-  -1.2 ps (BC) on parasitics estimated from the placement. Global routing
-  failed after its 30 extra iterations with 10,264 gcells over capacity
-  (M2 4,320, M3 3,230, M4 2,188, M5 526). The macro placer had stood the
-  sixteen register files in a column along the input edge, where the
-  ``me_entry`` and ``bp_data`` buses enter, and the congestion lay along
-  that column.
-* Four columns of four, 30% utilization (179 um square), with the macros
-  at fixed positions in a placement script on the output side, pins
-  facing the logic. No hold buffer was inserted, and after the clock tree
-  (``make pnr-check UNIT=enc_back STAGE=cts``) setup was +26.1 ps (WC)
-  and +197.2 ps (BC) and hold +10.7 ps (WC) and +14.4 ps (BC), with
-  insertion of 403 to 540 ps (WC) and 268 to 388 ps (BC) over 47,407
-  cells. Global routing left 9 gcells over capacity (M2 3, M4 5, M5 1),
-  and the flow stops at any overflow. Three lay on the bottom edge below
-  the second macro column, where ``bp_data`` pins meet the macros' read
-  data, and one on the top edge over the first column.
-
-Two floorplans then gave the back end routing room above its macros. Each
-was laid out in a build folder of its own at 30% utilization, with the
-macro origins set by a placement script.
-
-* Edge rows. M5 stays the top layer. The macros stand in two rows of
-  eight along the top and bottom edges, from a quarter of the core width
-  to its right end. The inputs keep to the left edge and to the stretches
-  of the top and bottom edges left of the rows, and the outputs take the
-  right edge between the rows.
-* M6. The macros keep the four columns of the second attempt, and the
-  back end routes up to M6 with its supply pins on M6.
-
-The first run of each routed globally with no overflow. The edge rows'
-detailed router stopped in its first pass with 12 DRT-0255 errors
-("cannot find path"), all at the pins of the top row, which stood at y
-146.61 um, 0.018 um off the M4 track grid, as the second attempt's rows
-had been (Design review, R28). The M6 floorplan's detailed router was
-killed by the kernel for lack of memory at 14.6 GB, 30% into its first
-pass, while the other router held 8.5 GB. Two back-end routers do not fit
-side by side in 24 GB, so from then on one waited stopped until the other
-had finished.
-
-Both were laid out again with every macro origin on the track grid and
-without the global routing flag of R29, and both signed off. The edge
-rows are kept, and their run is the back end's sign-off.
-
-``make pnr-enc_back`` routed it with every net routed and no router DRC
-violation. After routing it keeps setup +41.5 ps (WC) and +290.4 ps (BC)
-and hold +41.3 ps (WC) and +32.0 ps (BC) in clk_core, and its
-asynchronous checks keep at least +33.8 ps. No hold buffer was inserted.
-It has 47,463 cells and 16 macros at 31.5% utilization (9,642 um2), and
-its flops see 300 to 358 ps (WC) and 178 to 223 ps (BC) of clock
-insertion, with the reference pin at 308.6 to 324.7 ps and 184.4 to
-194.5 ps. Global routing had no overflow (572,075 um of wire), and
-detailed routing reached no violation after six passes (17,239
-violations after the first, 118 after the fourth), with 501,796 um of
-wire. The run took 1 h 46 min with six threads, of which about 35
-minutes were spent stopped while the other floorplan's router ran, and
-peaked at 20.1 GiB in the detailed router. In the ``make pnr`` run it
-took 59 min with a peak of 20.2 GiB.
-
-The M6 floorplan also routed with every net routed and no router DRC
-violation, with setup +44.4 ps (WC) and +299.0 ps (BC) and hold +48.0 ps
-(WC) and +19.7 ps (BC). Its clock tree step inserted 865 hold buffers
-for 284 endpoints, and its flops saw 305 to 401 ps (WC) and 182 to 258
-ps (BC) of insertion over 48,251 cells. Global routing had no overflow
-(M6 at 21.4% of its capacity), and detailed routing reached no violation
-after seven passes. The run took 1 h 9 min with a peak of 19.9 GiB. It
-is not kept, because of the hold buffers, the wider clock tree and the
-parent's loss of M6 over the block (Encoder microarchitecture, section
-Floorplan). Its parent grid was checked with ``make pnr-link`` (Design
-review, R30).
+``make pnr-enc_back`` routed the back end, in the edge-row floorplan of
+Encoder microarchitecture, section Floorplan, with every net routed and
+no router DRC violation. After routing it keeps setup +41.5 ps (WC) and
++290.4 ps (BC) and hold +41.3 ps (WC) and +32.0 ps (BC) in clk_core, and
+its asynchronous checks keep at least +33.8 ps. No hold buffer was
+inserted. It has 47,463 cells and 16 macros at 31.5% utilization (9,642
+um2), and its flops see 300 to 358 ps (WC) and 178 to 223 ps (BC) of
+clock insertion, with the reference pin at 308.6 to 324.7 ps and 184.4 to
+194.5 ps. Global routing had no overflow, and detailed routing reached no
+violation after six passes (17,239 violations after the first, 118 after
+the fourth).
 
 ``make pnr-fabric`` routed the fabric side with every net routed and no
 router DRC violation. It keeps setup +171.8 ps (WC) and +395.9 ps (BC)
@@ -179,19 +125,17 @@ macros at 31.2% utilization (12,475 um2). Its clk_core flops see 144 to
 167 ps (WC) and 80 to 98 ps (BC) of insertion, and its clk_fabric flops
 266 to 318 ps (WC) and 160 to 198 ps (BC). Detailed routing reached no
 violation in its seventh pass (10,544 violations after the first, 9
-after the fourth). The run took 2 h 34 min with a peak of 19.0 GiB beside
-the back end's early steps and test jobs, and 41 min with a peak of 19.1
-GiB in the ``make pnr`` run.
+after the fourth).
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before the present SDC, every port delay was taken from the ideal clock
-edge at the port. The table gives the last run of each unit under those
-constraints, as ``make pnr-report`` printed it then. Slacks are in ps as
-worst and total negative slack, and the gray bus slacks are the worst over
-both corners. The back end's row was stale, because its RTL and the block
-settings had changed since the run.
+In the constraints before release 1.0, every port delay was taken from the
+ideal clock edge at the port. The table gives the last run of each unit
+under those constraints, as ``make pnr-report`` printed it then. Slacks
+are in ps as worst and total negative slack, and the gray bus slacks are
+the worst over both corners. The back end's row was stale, because its RTL
+and the block settings had changed since the run.
 
 .. list-table::
    :header-rows: 1
@@ -258,49 +202,8 @@ settings had changed since the run.
      - 1,010 MiB
      - 18,854 MiB
 
-The fabric side was signed off with those constraints. Every net was
-routed, the router reported no DRC violation, and setup and hold were
-non-negative at both corners in both clock domains. The run took 35
-minutes and 18.4 GiB of memory at 31.5% utilization. At the slow corner
-the gray buses kept 823.4 ps (FIFO write pointer), 808.2 ps (read
-pointer), 633.7 ps (overflow count) and 840.2 ps (trigger rings) of slack
-against their bounds. The clk_core figures were setup +53.0 ps (WC) and
-+319.8 ps (BC) and hold +43.5 ps (WC) and +21.3 ps (BC). The clk_fabric
-figures were setup +633.7 ps (WC) and +549.0 ps (BC) and hold +56.5 ps
-(WC) and +3.2 ps (BC). The present SDC changes the reference of the
-fabric's port delays too, so the fabric was laid out again under it
-(Release 1.0 runs above).
-
-Both encoder units failed, and ``make pnr-top2`` was not run, because
-neither encoder block had been routed.
-
-* Front end, first run. Hold repair in the clock tree step reached the
-  flow's buffer limit at 8,815 buffers (worst hold slack -148 ps, 1,384
-  hold endpoints on the retire inputs).
-* Front end, second run, with the limit raised. The clock tree step
-  inserted 12,723 hold buffers and passed with setup +14.1 ps (WC) and
-  +229.9 ps (BC) and hold +43.4 ps (WC) and +0.8 ps (BC). Global routing
-  then overflowed by 3,751 where the buffer chains meet the input pins.
-* Front end, third run, with the pins spread over the block's edges. It
-  inserted 12,162 hold buffers, and global routing overflowed by 2,707.
-  After its clock tree the ``trigger`` and ``fe_idle`` outputs were 27.6
-  ps short of setup at WC. The table's row is this run after its clock
-  tree.
-* Back end at 45% utilization. Global routing failed with an overflow of
-  22,316 on M2 and M3 near the block edge, where about a thousand
-  boundary pins meet the hold buffers of their input flops.
-* Back end at 30% utilization and a placement density of 0.50. Hold
-  repair in the clock tree step reached the flow's buffer limit at 8,527
-  buffers (worst hold slack -186 ps, 1,663 hold endpoints at the boundary
-  inputs). The table's row is this run at placement.
-
-The cause was the same in both units. Each block's own clock tree reaches
-its flops about 360 to 415 ps after the ideal edge, so each boundary input
-needed about 300 ps of hold buffers, and each output flop lost the
-insertion from the 35% of the period that the block keeps. The present
-SDC takes the port delays from the clock at the unit's own flops instead,
-and the hook that let hold repair insert buffers up to 80% of the
-instance count has been removed.
+The fabric side was signed off under those constraints, and neither
+encoder unit was routed (Design review, C10 and R23 to R25).
 
 Synthesis before placement
 --------------------------
@@ -365,42 +268,42 @@ clk_fabric) as a margin for layout.
 
 The three unit rows were made on the present tree. The ``make synth`` and
 ``make synth-encoder`` rows are from the tree before the filter's held
-configuration, the banked FIFO and the present SDC, and were not run
-again. The unit rows judge hold without the input ports, whose hold
-buffers come with the clock tree now that a boundary input's minimum
-delay is 0, and print the worst hold with them for reference (-18.9 ps in
-the front end and -50.0 ps in the back end at WC). They print the recovery and removal checks
-and the setup paths that leave a reset synchronizer for reference only,
-because the reset nets have no buffers before placement. The back end's
-worst setup path runs from ``dp_push`` into its data packet count, under
-the 250 ps margin (known issues). The fabric side now holds the timebase
-and both reset synchronizers, and its FIFOs are four ``fakeregfile_64x64``
-at two harts in place of two ``fakeregfile_128x64``, beside the four
-buffer RAMs.
-``make synth`` maps the encoder once (138,546 instances in each of the
-eight) and has 81,351 instances in the rest and 216 macros. Outside the
-encoders the worst clk_core setup slack is +310.2 ps. The worst clk_core
-path is in the front end, from the packet counter's group flag to the
-return stack's bank write. Every gray bus is within its bound, the
-closest being the timestamp port, which keeps 370.0 ps of its 400 ps port
-bound (WC). Its synthesis took about 7 minutes and its check 5 minutes on
-two cores of a loaded machine, with a peak of 5.9 GB. ``make synth``
-exits non-zero only because each encoder is over its 120,000-cell budget.
-``make synth-units`` times the front end and the back-end unit alone, and
-the data unit has no target of its own yet.
+configuration, the banked FIFO and the present SDC, and have not been run
+on this tree. The check judges every row as Encoder microarchitecture,
+section Synthesis, describes. A boundary input's minimum delay is 0, so
+its hold buffers come with the clock tree, and the unit rows print the
+worst hold with the input ports for reference only (-18.9 ps in the front
+end and -50.0 ps in the back end at WC). The back end's worst setup path
+runs from ``dp_push`` into its data packet count, under the 250 ps margin
+(known issues). The fabric side holds the timebase and both reset
+synchronizers, and its eight macros are the four ``fakeregfile_64x64`` of
+its two FIFOs and the four buffer RAMs.
 
-In release 1.0's ``make synth-fabric`` run the worst path from the
-FIFO's write valid kept +337.7 ps and the one from ``back_idle`` +553.5
-ps, and these two were not read again. The worst clk_fabric
-path is the overflow count gray bus from its port to its synchronizer
-flop, because the SDC bounds a gray port at 400 ps, the unit's share of
-the 1,000 ps gray bound. Without the gray ports the worst clk_fabric path
-keeps +1,064.6 ps. The fabric's worst hold path runs from the funnel's
-segment data into the buffer RAM, +8.8 ps at BC.
+On that earlier tree, ``make synth`` mapped the encoder once (138,546
+instances in each of the eight) and had 81,351 instances in the rest and
+216 macros. Outside the encoders the worst clk_core setup slack was
++310.2 ps. The worst clk_core path was in the front end, from the packet
+counter's group flag to the return stack's bank write. Every gray bus was
+within its bound, the closest being the timestamp port, which kept 370.0
+ps of its 400 ps port bound (WC). Its synthesis took about 7 minutes and
+its check 5 minutes on two cores of a loaded machine, with a peak of 5.9
+GB. ``make synth`` exits non-zero only because each encoder is over its
+120,000-cell budget. ``make synth-units`` times the front end and the
+back-end unit alone, and the data unit has no target of its own.
+
+The paths from the FIFO's write valid and from ``back_idle`` were last
+read in release 1.0's ``make synth-fabric`` run (+337.7 ps and +553.5 ps)
+and have not been read on this tree. The worst clk_fabric path is the
+overflow count gray bus from its port to its synchronizer flop, because
+the SDC bounds a gray port at 400 ps, the unit's share of the 1,000 ps
+gray bound. Without the gray ports the worst clk_fabric path keeps
++1,064.6 ps. The fabric's worst hold path runs from the funnel's segment
+data into the buffer RAM, +8.8 ps at BC.
 
 The encoder's units below are ASAP7 cells from ``make synth-encoder`` on
-the present tree, which maps the encoder once with every unit kept as a
-module of its own and counts each unit's own logic. No optimization
+the tree with the data trace, before the filter's held configuration (not
+run on this tree). The target maps the encoder once with every unit kept
+as a module of its own and counts each unit's own logic. No optimization
 crosses a kept boundary, so this netlist is larger than the flattened one.
 The budgets are the project's per-unit cell budgets, and the data path's
 budget of 30,000 covers the data unit. The release 1.0 column is the same
@@ -438,21 +341,10 @@ listed. ``make synth-encoder`` exits non-zero because the return stack,
 the data compressor, the data unit and the whole encoder are over their
 budgets (known issues).
 
-The data unit took two attempts. The first build mapped to 48,758 cells
-(data compressor 40,387) and the whole encoder to 151,573, with the
-back-end unit's own logic at 15,186. The second registered only the
-fields that later stages read, cut the read-set buffer from 8 sets to 6,
-placed output entries with a running count, gave each table entry one
-write select and banked the output queue by entry number. It saves
-8,191 cells in all, and the data unit is still 16,213 cells over its
-budget. Most of what remains is the stride table of 16 last addresses and
-strides in flops with four write lanes and four reference reads, and
-about 4,400 flops of pipeline and buffer that four items a cycle need.
-In the flattened encoder (``make synth-encoder``, 138,546 instances) the
-worst clk_core path keeps +256.7 ps at WC, from the packet counter's group
-flag into the return stack's bank write. The first build's worst path,
-from ``fabric_reset`` into the data compressor's clear at +203.8 ps, was
-fixed by clearing the data unit from a registered copy of the reset.
+The data unit is 16,213 cells over its budget. Most of it is the stride
+table of 16 last addresses and strides in flops with four write lanes and
+four reference reads, and about 4,400 flops of pipeline and buffer that
+four items a cycle need.
 
 Gate-level simulation
 ---------------------
@@ -465,7 +357,8 @@ two-hart build with the fabric netlist and, for both harts, the encoder as
 its two unit netlists inside the RTL wrapper ``sbt_encoder``, twice:
 through the on-chip buffer, and through the AXI writer with W ready gaps,
 random response latency and one SLVERR, checking STATUS.ERR, ERR_ADDR,
-SINK_WPTR and SINK_IPTR.
+SINK_WPTR and SINK_IPTR. Both benches tie the memory record ports low, so
+no run exercises data trace.
 
 No netlist is committed, so a gate-level run takes each netlist from the
 build folder. A netlist counts as routed only when it is the final
@@ -491,25 +384,20 @@ The build compiles a copy of the sequential models
 (``dv/gls/gls_flop_delay.py``) in which every flop and latch output
 changes 10 ps after its clock edge, while the clock gates and the
 combinational cells keep zero delay. Each edge therefore reaches every
-level of a routed clock tree before the first flop output changes. With
-the stock models, the front end's flops on a synthesized netlist (no
-tree) changed ``me_push`` and ``me_entry`` before the routed back end's
-event-queue macro, four tree levels down, saw its own write clock, so
-rows were written a cycle early and reads of unwritten rows gave X. That
-made ``make gls-fabric-axi`` fail from 751 ns with the routed back end.
-With the delayed copy the same run passes. Two faults planted on copies
-of the routed back-end netlist, outside the make targets, still fail the
-sv48 replay: a flop's D pin
-tied to another bit's net (a stream byte differs from the model) and a
-flop's clock pin tied low (FIFO write data unknown from 150.8 ns).
+level of a routed clock tree before the first flop output changes (Design
+review, R32). Two faults planted on copies of release 1.0's routed
+back-end netlist, outside the make targets, fail the sv48 replay with
+these models: a flop's D pin tied to another bit's net (a stream byte
+differs from the model) and a flop's clock pin tied low (FIFO write data
+unknown from 150.8 ns).
 
-On the routed netlists of the ``make pnr`` build folder, the four runs of
-``make gls`` passed, run as ``make -j2 gls-encoder-sv48 gls-encoder-sv39``
-beside the fabric side's layout (4 min) and ``make -j2 gls-fabric-buffer
-gls-fabric-axi`` after it (26 min, peak 2.0 GiB). Every result line named
-each netlist routed, every stream equalled the model, every changed byte
-was found, and no flop with a reset pin was X before the first edge or at
-the release.
+``make gls`` has not run on this tree. On the routed netlists of release
+1.0's ``make pnr`` build folder, the four runs of ``make gls`` passed, run
+as ``make -j2 gls-encoder-sv48 gls-encoder-sv39`` beside the fabric side's
+layout (4 min) and ``make -j2 gls-fabric-buffer gls-fabric-axi`` after it
+(26 min, peak 2.0 GiB). Every result line named each netlist routed, every
+stream equalled the model, every changed byte was found, and no flop with
+a reset pin was X before the first edge or at the release.
 
 ==============  ==========  ==============================================
 run             simulation  result
@@ -523,43 +411,36 @@ fabric AXI      721 s       2,000 groups a hart, SLVERR on burst 8, STATUS
                             known
 ==============  ==========  ==============================================
 
-On the synthesized netlists of the present RTL, with the delayed models,
-the four runs pass as well: the sv48 replay (3,000 groups, 1,099 reset
+On the synthesized netlists of release 1.0's RTL, with the delayed models,
+the four runs passed as well: the sv48 replay (3,000 groups, 1,099 reset
 flops known), the sv39 stall run (1,218 groups), the fabric buffer run
-(3,000 groups a hart, 4,834 reset flops known) and the AXI run with
-SLVERR (STATUS 0x9, ERR_ADDR 0x8_0000_0800), every stream equal to the
-model and every changed byte found. These were run as the single
-targets, not as one ``make gls``. ``make gls`` needs the unit netlists of
-``make synth-encoder_flat`` and the unit syntheses where a unit has no
-routed netlist, and says so when they are missing.
+(3,000 groups a hart, 4,834 reset flops known) and the AXI run with SLVERR
+(STATUS 0x9, ERR_ADDR 0x8_0000_0800), every stream equal to the model and
+every changed byte found. These were run as the single targets, not as one
+``make gls``. ``make gls`` needs the unit netlists of ``make
+synth-encoder_flat`` and the unit syntheses where a unit has no routed
+netlist, and says so when they are missing.
 
 Coverage, proofs and mutants
 ----------------------------
 
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
-list, with the cover points of the checkers. It reached lines 758 of 759
-(99.9%) and branches 701 of 706 (99.3%). Every one of the 58 cover points
-is reached, the 22 range points of the configuration sweep among them,
-which include each data mode and each table size.
-The packer's pad request against a carry above 24 bytes is reached by the
-packer bench, whose data is merged, so only the macro simulation models
-are waived. Verilator counts statements and branch arms of procedural
-blocks, so continuous assignments have no points of their own.
+list, with the cover points of the checkers. In the CI run of the present
+tree (Continuous integration) it reached lines 765 of 766 (99.9%) and
+branches 703 of 708 (99.3%). Every one of the 58 cover points is reached,
+the 22 range points of the configuration sweep among them, which include
+each data mode and each table size. The packer's pad request against a
+carry above 24 bytes is reached by the packer bench, whose data is
+merged, so only the macro simulation models are waived. Verilator counts
+statements and branch arms of procedural blocks, so continuous
+assignments have no points of their own.
 
 ``make formal`` proves the following:
 
-* the FIFO crossing, unbounded by PDR at clock ratios 0.5 to 2 with both
-  resets free, bounded to 36 steps over 0.4 to 2.5, and its cover of a
-  reset of either domain between two deliveries. An unbounded run over
-  0.4 to 2.5 was undecided after 30 minutes, and the cover needs 57
-  steps, past the 36 of the bounded run, so at the ends of the range that
-  case is left to the reset tests;
-* the timestamp crossing (monotonic, never ahead of the source, at most 5
-  core cycles behind), the trigger crossing (no pulse raised or repeated
-  by a reset of either side, and after a fabric reset every pulse from
-  core edge 19 on delivered within 5 fabric cycles and none at edges 1 to
-  11) and the overflow count (bounded, 30 steps), each over its ratio
-  range by a tick-ratio monitor;
+* the crossings (``make formal-fifo``, ``formal-timebase``,
+  ``formal-pulse`` and ``formal-count``), each over its clock-ratio range
+  by a tick-ratio monitor, with the properties and bounds that Interface
+  specification, section Clock crossings, gives;
 * funnel order, layout, progress, flush, discard, session start and the
   weighted turns against a reference arbiter by k-induction (depth 3);
 * the AXI writer rules by k-induction (depth 6) with its cover;
@@ -572,60 +453,38 @@ blocks, so continuous assignments have no points of their own.
   bounded to depth 18. A cover reaches every barrier kind, an empty
   interval and an aligned SYNC after data, and the same rules run as SVA
   in the former's unit test and at the top level;
-* the equivalence of 15 mutants, by eqy or by SymbiYosys miters of the
-  original and the mutated unit from one reset, as the table below gives;
+* the 15 mutant rows marked equivalent, by eqy or by SymbiYosys miters of
+  the original and the mutated unit from one reset, with the targets that
+  Mutants, section Equivalence proofs, lists;
 * the lag proof and the difference cover of the waived M094 (``make
   formal-miter-m094-lag``, ``make formal-miter-m094``) and the FIFO's
   reset lemma (``make formal-lemma-fifo-reset``).
 
-======  =======  ==============================================================
-mutant  proof    make target
-======  =======  ==============================================================
-M004    eqy      ``make formal-eqy-m004``
-M048    eqy      ``make formal-eqy``, which runs ``formal-eqy-m048-hit`` and ``formal-eqy-m048-index``
-M060    eqy      ``make formal-eqy-m060``
-M079    eqy      ``make formal-eqy-m079``
-M017    miter    ``make formal-eqy-m017``
-M040    miter    ``make formal-miter-m040``
-M053    miter    ``make formal-miter-m053``
-M066    miter    ``make formal-miter-m066``
-M074    miter    ``make formal-miter-m074``
-M075    miter    ``make formal-miter-m075``
-M085    miter    ``make formal-miter-m085-unit`` (timebase) and ``make formal-miter-m085`` (timebase and front end)
-M100    miter    ``make formal-miter-m100``
-M104    miter    ``make formal-miter-m104``
-M116    miter    ``make formal-miter-m116``
-M118    miter    ``make formal-miter-m118``
-======  =======  ==============================================================
-
 ``make mutants`` runs every row of the mutant table
 (``dv/mutants/mutants.csv``). These rows are deliberate test bugs, each
-applied only to a copy of the RTL. The table has 115 rows, after M030,
-M101 and M102 left it because the banked FIFO no longer has their lines.
-99 are killed, 15 are proved equivalent (M004, M017, M040, M048, M053,
-M060, M066, M074, M075, M079, M085, M100, M104, M116, M118), 1 is waived (M094) and none survives, each with its reason in the
-table's note column. The rows from M103 on were drawn on the lines that
-the data trace added or changed.
-M074, M075 and M104 change an idle or clear flop only in the first cycle
-after a core reset, M116 and M118 a front-end flop that nothing reads
-until the same reset has passed, and M085 a timestamp of a cycle in which
-no hart can trace. Their miters prove every output equal from one reset.
-The waived M094 differs only in a reset bridge that comes up one cycle
-later, within the restart bound, which no legal test can tell apart.
-M082 and M083 are killed by the trigger crossing's fabric reset window
-test (``make unit-regs``), now that the interface specification decides
-which pulses after a fabric reset are carried. The reset tests
-``reset_core_first_access`` and ``reset_core_enable`` were written for
-M074, M075, M085 and M094 and do not kill them, which the proofs above
-explain. The table's status column holds the outcome that the mutant
-script wrote the last time it was run with its record option, which no
-make target passes, except that a row marked equivalent or waived keeps
-that status when its test passes. ``make mutants`` writes the outcomes of
-each run to a results file in the build folder and leaves the table as it
-is. CI runs every row and prints the counts by outcome (118 rows: 101
-killed, 16 equivalent, 1 waived, 0 survived), with the bench builds on
-a compiler cache so that a copy compiles only the files its fault
-changed. The proof targets run in ``make formal``.
+applied only to a copy of the RTL. The table has 115 rows. 99 are killed,
+15 are proved equivalent (M004, M017, M040, M048, M053, M060, M066, M074,
+M075, M079, M085, M100, M104, M116, M118), 1 is waived (M094) and none
+survives, each with its reason in the table's note column. Mutants,
+section Rows that left the table, lists the rows that the table no longer
+holds. The rows from M103 on were drawn on the data unit and on the lines
+that the data trace added or changed. M074, M075 and M104 change an idle
+or clear flop only in the first cycle after a core reset, M116 and M118 a
+front-end flop that nothing reads until the same reset has passed, and
+M085 a timestamp of a cycle in which no hart can trace. Their miters
+prove every output equal from one reset. The waived M094 differs only in
+a reset bridge that comes up one cycle later, within the restart bound,
+which no legal test can tell apart.
+
+The table's status column holds the outcome that the mutant script wrote
+the last time it was run with its record option, which no make target
+passes, except that a row marked equivalent or waived keeps that status
+when its test passes. ``make mutants`` writes the outcomes of each run to
+a results file in the build folder and leaves the table as it is. CI runs
+every row and prints the counts by outcome, with the bench builds on a
+compiler cache so that a copy compiles only the files its fault changed,
+and its run of the present tree gave the counts above. The proof targets
+run in ``make formal``.
 
 Top-level test limits
 ---------------------
@@ -737,11 +596,12 @@ step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
 empty HOME, package installation included, and every step passed. The
-8-core run is of the present tree with the data trace (90 top-level and
-encoder runs, 571 model tests, every unit bench, the proofs and all 118
-mutant rows) on an otherwise idle machine. The 2-core run is release
-1.0's (460 model tests and 91 mutant rows) beside ``make pnr`` and was
-not repeated with the data trace.
+8-core run is of the present tree (97 top-level and encoder runs, 573
+model tests, every unit bench, the proofs and all 115 mutant rows). It
+started at a load average of 7.0 from other jobs on the machine, and its
+summary line gives 2,222 s and 14,794 s for the steps of ``make ci``. The
+2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
+``make pnr`` and has not been repeated on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -752,11 +612,11 @@ not repeated with the data trace.
      - processor time
      - steps, wall and processor time
    * - 8
-     - 21.2 minutes
-     - 9,422 s
-     - formal 593 s and 2,028 s, test 938 s and 2,473 s, units 204 s and
-       445 s, mutants 1,048 s and 4,410 s, elab 22 s, lint 16 s, coverage
-       21 s
+     - 37.1 minutes
+     - 14,804 s
+     - formal 1,246 s and 2,992 s, test 1,965 s and 3,575 s, units 331 s
+       and 788 s, mutants 1,891 s and 7,331 s, elab 36 s, lint 22 s,
+       coverage 30 s
    * - 2 (``taskset -c 0,1``)
      - 49.7 minutes
      - 5,812 s
