@@ -466,8 +466,8 @@ applied only to a copy of the RTL. The table has 115 rows. 99 are killed,
 15 are proved equivalent (M004, M017, M040, M048, M053, M060, M066, M074,
 M075, M079, M085, M100, M104, M116, M118), 1 is waived (M094) and none
 survives, each with its reason in the table's note column. Mutants,
-section Rows that left the table, lists the rows that the table no longer
-holds. The rows from M103 on were drawn on the data unit and on the lines
+section Rows that left the table, lists the rows that it does not hold.
+The rows from M103 on were drawn on the data unit and on the lines
 that the data trace added or changed. M074, M075 and M104 change an idle
 or clear flop only in the first cycle after a core reset, M116 and M118 a
 front-end flop that nothing reads until the same reset has passed, and
