@@ -375,8 +375,9 @@ registered accept. Two counts subtracted in the same cycle are not enough,
 because synthesis merges the subtractions and the valid lands in their
 carry chain.
 
-The word and its entry flag are stored in the slot at the write pointer, in
-the bank that its low bit selects, in every cycle in which the free count shows room, the write side of the
+The word is stored in the slot at the write pointer, in the bank that its
+low bit selects, and with an even word the entry flag of its frame, in
+every cycle in which the free count shows room, the write side of the
 crossing is up and the back end is busy, whether or not the valid is
 asserted. Only the pointer waits for the valid, so the valid does not
 reach the macros' write gating. A word stored without the valid lies
@@ -412,12 +413,15 @@ takes a whole frame a cycle.
   frame k once the crossed pointer covers both of its words.
 - The read pointer moves by whole frames, so it crosses back as a gray
   count of frames, and the write side doubles it for its free count.
-- The entry flag of frame k sits in flops, is written with the even word
-  and is read with the frame.
-- The macros hold their outputs until the next read, so the frame read
-  last counts as a third stager slot beside the two frames in flops. A
-  read is issued while a written frame waits and that slot is empty or
-  the flops have room. The funnel's ready therefore never reaches the
+- The entry flag of frame k sits in flops and is written only with the
+  even word. The read registers it beside the macro outputs, so a later
+  write of the same row cannot change the flag of the frame held there.
+- The read pointer advances when a frame is read, not when the funnel
+  takes it. The macros hold their outputs until the next read, so the
+  frame read last counts as a third stager slot beside the two frames in
+  flops, and it moves into the flops whenever they have room. A read is
+  issued while a written frame waits and that slot is empty or the flops
+  have room. The funnel's ready therefore never reaches the
   read enable, and a hart whose FIFO holds frames offers one every fabric
   cycle.
 - While the other side is down, each side clears its own pointer, and the

@@ -650,13 +650,26 @@ frame is 16 PAD bytes with code 1000. Because a real entry point begins
 with a SYNC header, a decoder skips a flagged frame whose first byte is
 PAD. Within one hart, frames reach the sink in stream order, and none is
 lost or repeated. The interleaving of harts is free, within the weighted
-round robin: each hart in turn, from hart 0 upward, sends up to its weight
-plus one frames that are ready, one frame a cycle. A FIFO that holds whole
-frames offers one every cycle, so a busy hart's turn lasts its weight plus
-one frames and the shares of busy harts follow their weights plus one. An
-encoder writes at most one word a core cycle, so at the nominal clocks
-one hart fills at most three quarters of the fabric cycles once its
-FIFO's backlog is gone.
+round robin that FUNNEL_WEIGHT sets. The hart whose turn it is keeps the
+grant while it offers a frame and has sent fewer than its weight plus one
+frames in the turn. Otherwise the next hart after it, in cyclic order,
+that offers a frame is granted in the same cycle and starts a turn of
+its own. If no other hart offers one, the turn's hart starts a new turn
+when it offers a frame, and otherwise nothing is granted and the turn
+stays open. Cycles in which the sink holds the funnel or the index frame is
+sent neither count toward a turn nor end it. The first turn after an
+enable is hart 0's.
+
+A FIFO that holds whole frames offers one every cycle, so a hart with a
+backlog uses its whole turn. Each hart therefore gets the lower of its own
+supply and its share by weight plus one, and the harts with a backlog
+share what is left in proportion to their weights plus one. An encoder
+writes at most one word a core cycle, so at the nominal clocks one hart
+supplies at most 0.75 frames a fabric cycle. With eight busy harts at
+weights 15, 3 and 0 for the rest, hart 0 needs 16 of 26 frames (0.60 a
+cycle) and the shares are 61.5%, 15.4% and 3.8%. With two busy harts at
+weights 15 and 3, hart 0 reaches only 0.75 a cycle, so the shares are
+about 77% and 23% instead of 80% and 20%.
 
 On-chip buffer sink
 -------------------
@@ -667,8 +680,8 @@ offsets 512s modulo BUF_BYTES. SINK_WPTR holds the offset after the last
 segment whose index frame is written, so it advances in steps of 512.
 With WRAP set the buffer is circular and WRAPPED is set when SINK_WPTR
 returns to 0. With WRAP clear the sink stops when the buffer is full,
-sets FULL, and the funnel then discards every frame, so no hart stalls on
-a full sink. SINK_WPTR then reads BUF_BYTES. SINK_IPTR and ERR_ADDR
+sets FULL, and the funnel then discards the frame that every hart offers
+in each cycle, so no hart stalls on a full sink. SINK_WPTR then reads BUF_BYTES. SINK_IPTR and ERR_ADDR
 belong to the system memory sink, and every session start clears them,
 so they read 0 from the start of a session with SINK_AXI clear until the
 next session starts.
