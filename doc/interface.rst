@@ -318,7 +318,7 @@ complete with PSLVERR high and change nothing:
 * a value out of range: VA other than 39, 48, 57 or 64, BMAP of 0 or
   above 32, JTC other than 0, 4, 8 or 16, RAS above 32, a HART_DCFG TABLE
   other than 0, 4, 8 or 16 (every MODE is legal), SYNC_PER below 16
-  or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 127, a
+  or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 128, a
   SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set, a CMP_CTRL with
   RANGE01 and ADDR1 both not 0, or with RANGE23 and ADDR3 both not 0
 * a CTRL write that sets EN while STATUS.IDLE is 0 or a flush is in
@@ -557,7 +557,8 @@ cycles earlier, and no group is admitted. With STALL_EN set, every queue
 must also be above its stall threshold (below). In that cycle the
 encoder injects an overflow marker and drops the group decided in it.
 The FIFO is read in whole frames, so the first word of a frame can stay
-in it through a whole drop, and OVF_SPACE therefore stops at 127 words.
+in it through a whole drop, and an OVF_SPACE of 128 therefore counts as
+127 free words.
 The encoder then sends its partial map, its jump count and an OVF, and
 the next traced record starts with a SYNC of reason overflow. Both
 payloads are charged, the OVF to the marker and the SYNC to its group. A

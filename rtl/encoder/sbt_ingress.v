@@ -81,6 +81,11 @@ module sbt_ingress (
   localparam LANE_REASON_W = SBT_LANES * 4;
   localparam HALF_W = SBT_ADDR_W / 2;
 
+  // The FIFO is read in whole frames, so the first word of a frame can stay
+  // in it through a whole drop, and at most one word less than its size is
+  // sure to come free. A larger OVF_SPACE would never end the drop.
+  localparam [SBT_OVF_SPACE_W-1:0] OVF_SPACE_SURE = (1 << SBT_FIFO_PTR_W) - 1;
+
   input wire clk_core;
   input wire rst_core_n;
   input wire fabric_reset;  // registered, a cycle after the port
@@ -655,7 +660,7 @@ module sbt_ingress (
       sbt_ing_stall_en <= cfg_hart[SBT_HART_CFG_STALL_EN_LSB];
       sbt_ing_sync_per <= cfg_sync_per;
       sbt_ing_stall_last <= cfg_stall_limit - 1'b1;
-      sbt_ing_ovf_space <= cfg_ovf_space;
+      sbt_ing_ovf_space <= (cfg_ovf_space > OVF_SPACE_SURE) ? OVF_SPACE_SURE : cfg_ovf_space;
       sbt_ing_dmode <= cfg_data[SBT_CFG_DMODE_LSB+:SBT_CFG_DMODE_W];
     end
   end

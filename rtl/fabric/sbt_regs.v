@@ -68,10 +68,7 @@ module sbt_regs (
   localparam [SBT_FAB_APB_STRB_W-1:0] FULL_STROBE = {SBT_FAB_APB_STRB_W{1'b1}};
   localparam [SBT_FAB_SYNC_PER_W-1:0] SYNC_PER_MIN = SBT_FAB_SYNC_PER_MIN;
   localparam [SBT_FAB_SYNC_PER_W-1:0] SYNC_PER_MAX = SBT_FAB_SYNC_PER_MAX;
-  // The FIFO is read in whole frames, so the first word of a frame can wait
-  // there through a whole drop and at most one word less than its size is
-  // sure to come free. A larger OVF_SPACE would never end the drop.
-  localparam [SBT_FAB_OVF_SPACE_W-1:0] OVF_SPACE_MAX = (1 << SBT_FIFO_PTR_W) - 1;
+  localparam [SBT_FAB_OVF_SPACE_W-1:0] OVF_SPACE_MAX = SBT_FAB_OVF_SPACE_MAX;
   localparam [SBT_HART_CFG_BMAP_WIDTH-1:0] BMAP_MAX = SBT_FAB_BMAP_MAX;
   localparam [SBT_HART_CFG_RAS_WIDTH-1:0] RAS_MAX = SBT_FAB_RAS_MAX;
   localparam CMP_ADDR_ALL_W = SBT_FAB_CMP_ADDR_N * SBT_FAB_CMP_ADDR_W;

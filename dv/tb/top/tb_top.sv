@@ -1461,7 +1461,7 @@ module tb_top;
     apb.write_refused(REG_SYNC_PER, 32'd65537);
     apb.write_refused(REG_STALL_LIMIT, 32'd0);
     apb.write_refused(REG_OVF_SPACE, 32'd0);
-    apb.write_refused(REG_OVF_SPACE, 32'd128);
+    apb.write_refused(REG_OVF_SPACE, 32'd129);
     apb.write_refused(REG_SINK_BASE_LO, 32'h0000_0800);
     apb.write_refused(REG_SINK_SIZE_LO, 32'h0000_1001);
     apb.check(REG_SYNC_PER, 32'(sync_per));
@@ -1473,7 +1473,7 @@ module tb_top;
     // Limits themselves are accepted
     apb.write(REG_SYNC_PER, 32'd16);
     apb.write(REG_SYNC_PER, 32'd65536);
-    apb.write(REG_OVF_SPACE, 32'd127);
+    apb.write(REG_OVF_SPACE, 32'd128);
     apb.write(REG_HART_CFG, (hart_cfg[0] & ~32'hfc1f80) | (32'd32 << 18) | (32'd1 << 7));
     apb.write(REG_HART_CFG, (hart_cfg[0] & ~32'hfc1f80) | (32'd32 << 18) | (32'd32 << 7));
     apb.write(REG_SINK_SIZE_LO, 32'h0);
