@@ -253,6 +253,18 @@ reset_fabric_restart_SET := va=48 bmap=32 jtc=0 ras=0 0.cmp_addr:0=@200+0x100 0.
 # what its packer writes, so the weights decide.
 funnel_weights_SET := va=48 bmap=1 jtc=0 ras=0 stall_en=1 stall_limit=65535 fabric_half_ps=2000
 funnel_weights_two_SET := $(funnel_weights_SET)
+# FIFO crossing at both ends of the clock ratio range. Harts 0 and 1 replay
+# in full groups at BMAP 1, and SYNC_PER 64 adds an aligned SYNC, with its
+# pad and entry flag, every few hundred bytes. Data trace with no table
+# sends every load and store as a DADDR, about 1.5 bytes an instruction,
+# which is more than the packer writes, so stall mode keeps every group.
+FIFO_RATIO_SET := va=64 bmap=1 jtc=0 ras=0 sync_per=64 stall_en=1 group_instructions=8 \
+  max_records=40000
+fifo_ratio_fast_PROGS := branch_dense recur_tree
+fifo_ratio_fast_SET := $(FIFO_RATIO_SET) 1.data_mode=3 core_half_ps=1250 fabric_half_ps=500
+fifo_ratio_slow_PROGS := recur_tree interp_table
+fifo_ratio_slow_SET := $(FIFO_RATIO_SET) 0.data_mode=3 1.data_mode=3 core_half_ps=1000 \
+  fabric_half_ps=2500
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)

@@ -3415,6 +3415,158 @@ module tb_top;
     add_model_checks(1'b1, 1'b1);
   endtask
 
+  // FIFO CROSSING AT THE RATIO ENDS
+  // Harts 0 and 1 replay dense programs in full groups with no bubbles into
+  // a system-memory sink that is always ready. At ratio 2.5 each FIFO must
+  // keep running nearly empty, and at 0.4 both must fill to their last word
+  // and pace their encoders through stall, with nothing dropped.
+  localparam logic [7:0] FIFO_RATIO_HARTS = 8'h03;
+  localparam int FIFO_DEPTH_WORDS = 128;
+  // Twice what one pointer round trip holds at one word a core cycle
+  localparam int FIFO_FAST_BACKLOG_WORDS = 16;
+  localparam int FIFO_SLOW_STALL_PERCENT = 50;
+  localparam int FIFO_SLOW_FULL_PERCENT = 10;
+  localparam longint unsigned FIFO_MIN_WORDS = 4000;
+
+  // Kept by the watch bound into every encoder FIFO
+  bit fifo_watch;
+  int fifo_watch_instances;
+  longint unsigned fifo_watch_cycles[HARTS];
+  longint unsigned fifo_words[HARTS];
+  longint unsigned fifo_full_cycles[HARTS];
+  longint unsigned fifo_empty_cycles[HARTS];
+  int fifo_backlog_high[HARTS];
+  bit fifo_watched[HARTS];
+
+  function automatic bit ratio_hart_finished();
+    for (int h = 0; h < HARTS; h++) if (FIFO_RATIO_HARTS[h] && cores[h].finished()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every hart must be watched exactly once, and only the traced harts may
+  // write, which also shows that the watch found each FIFO's hart.
+  function automatic void check_fifo_watch();
+    if (fifo_watch_instances != HARTS)
+      fail($sformatf("%0d encoder FIFOs watched, expected %0d", fifo_watch_instances, HARTS));
+    for (int h = 0; h < HARTS; h++) begin
+      if (!fifo_watched[h]) fail($sformatf("hart %0d: no FIFO watch", h));
+      note($sformatf(
+           "hart %0d: %0d FIFO words written in %0d cycles, backlog up to %0d words, %0d cycles full, %0d empty",
+           h,
+           fifo_words[h],
+           fifo_watch_cycles[h],
+           fifo_backlog_high[h],
+           fifo_full_cycles[h],
+           fifo_empty_cycles[h]
+           ));
+      if (FIFO_RATIO_HARTS[h] && fifo_words[h] < FIFO_MIN_WORDS)
+        fail($sformatf("hart %0d: only %0d FIFO words written", h, fifo_words[h]));
+      if (!FIFO_RATIO_HARTS[h] && fifo_words[h] != 0)
+        fail($sformatf("hart %0d: %0d FIFO words written while disabled", h, fifo_words[h]));
+    end
+  endfunction
+
+  // No OVF in any stream, so no group may be dropped and every count is 0.
+  task automatic check_no_overflow();
+    logic [31:0] count;
+    for (int h = 0; h < HARTS; h++) begin
+      apb.read(REG_OVF_COUNT + 17'(4 * h), count);
+      if (count != 0 || drops[h] != 0 || ovf_marks[h] != 0)
+        fail($sformatf(
+             "hart %0d: OVF_COUNT %0d, %0d groups dropped, %0d overflow markers",
+             h,
+             count,
+             drops[h],
+             ovf_marks[h]
+             ));
+    end
+  endtask
+
+  task automatic test_fifo_ratio(bit slow);
+    sink_size = 32'h0010_0000;
+    axi.aw_ready_percent = 100;
+    axi.w_ready_percent = 100;
+    axi.min_latency = 1;
+    axi.max_latency = 4;
+    stall_limit_check = 1'b1;
+
+    // Equal weights leave each hart half of the frames at ratio 0.4, well
+    // below what its packer writes, so both FIFOs fill whatever the seed.
+    random_weights = 1'b0;
+    funnel_weight = 32'h0;
+
+    // The fabric clock is detuned by a few picoseconds toward the inside of
+    // the range, so that its edges walk across every phase of clk_core
+    // instead of repeating the few that an exact ratio gives.
+    fabric_run_half_ps = fabric_half_ps + (slow ? -rng.between(1, 5) : rng.between(1, 5));
+    fabric_speed(fabric_run_half_ps);
+    note($sformatf(
+         "fabric half period %0d ps, fabric to core ratio %0.4f",
+         fabric_run_half_ps,
+         real'(core_half_ps) / real'(fabric_run_half_ps)
+         ));
+
+    for (int h = 0; h < HARTS; h++) begin
+      if (!FIFO_RATIO_HARTS[h]) continue;
+      cores[h].bubble_percent = 0;
+      if (retire_path[h] == "") fail($sformatf("hart %0d: no +retire%0d", h, h));
+      else void'(cores[h].load_retire(retire_path[h], max_records));
+    end
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, FIFO_RATIO_HARTS, 1'b1);
+    hold_cores(1'b0);
+
+    // Stall is counted while both harts still present groups.
+    fifo_watch   = 1'b1;
+    count_stalls = 1'b1;
+    while (!ratio_hart_finished()) @(posedge clk_core);
+    count_stalls = 1'b0;
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+    fifo_watch = 1'b0;
+
+    flush_session();
+    read_axi_sink();
+    if (axi_iptr != axi_wptr) fail("SINK_IPTR differs from SINK_WPTR after the flush");
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    check_no_overflow();
+    check_fifo_watch();
+
+    for (int h = 0; h < HARTS; h++) begin
+      int stall_percent;
+      int full_percent;
+      if (!FIFO_RATIO_HARTS[h]) continue;
+      stall_percent = int'(100 * stall_cycles[h] / counted_cycles);
+      full_percent  = int'(100 * fifo_full_cycles[h] / fifo_watch_cycles[h]);
+      note($sformatf(
+           "hart %0d: stall high in %0d%% of %0d cycles, FIFO full in %0d%%, %0d groups driven",
+           h,
+           stall_percent,
+           counted_cycles,
+           full_percent,
+           cores[h].groups_driven
+           ));
+      if (slow) begin
+        if (stall_percent < FIFO_SLOW_STALL_PERCENT)
+          fail($sformatf("hart %0d: stall high in only %0d%% of the cycles", h, stall_percent));
+        if (full_percent < FIFO_SLOW_FULL_PERCENT)
+          fail($sformatf("hart %0d: FIFO full in only %0d%% of the cycles", h, full_percent));
+      end else begin
+        if (fifo_backlog_high[h] > FIFO_FAST_BACKLOG_WORDS)
+          fail($sformatf(
+               "hart %0d: FIFO backlog of %0d words, at most %0d expected at this ratio",
+               h,
+               fifo_backlog_high[h],
+               FIFO_FAST_BACKLOG_WORDS
+               ));
+        if (fifo_empty_cycles[h] == 0) fail($sformatf("hart %0d: FIFO never drained", h));
+      end
+    end
+    add_model_checks(1'b1);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -3526,6 +3678,8 @@ module tb_top;
       "bandwidth_axi": test_bandwidth_axi(24000);
       "funnel_weights": test_funnel_weights(8'hff);
       "funnel_weights_two": test_funnel_weights(8'h03);
+      "fifo_ratio_fast": test_fifo_ratio(1'b0);
+      "fifo_ratio_slow": test_fifo_ratio(1'b1);
       "cmp_first_groups": test_first_groups();
       "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
@@ -3566,3 +3720,58 @@ module tb_top;
   end
 
 endmodule
+
+// Words and space of one encoder FIFO as its write side sees them. The last
+// index in the instance path is the hart, as for the ingress monitor.
+module tb_top_fifo_watch (
+    input logic       clk_core,
+    input logic       rst_core_n,
+    input logic       fifo_wr_valid,
+    input logic [7:0] fifo_free
+);
+
+  import sbt_tb_pkg::*;
+
+  int hart;
+
+  initial begin
+    string path;
+    int position;
+    path = $sformatf("%m");
+    position = -1;
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == "[") begin
+        position = i;
+        break;
+      end
+    end
+    hart = (position >= 0) ? path.substr(position + 1, path.len() - 1).atoi() : -1;
+    if (hart < 0 || hart >= tb_top.HARTS || tb_top.fifo_watched[hart]) begin
+      fail($sformatf("FIFO watch %s: hart index %0d taken or out of range", path, hart));
+      hart = -1;
+    end else begin
+      tb_top.fifo_watched[hart] = 1'b1;
+    end
+    tb_top.fifo_watch_instances++;
+  end
+
+  always @(posedge clk_core) begin
+    if (hart >= 0 && tb_top.fifo_watch && rst_core_n === 1'b1) begin
+      int backlog;
+      backlog = tb_top.FIFO_DEPTH_WORDS - int'(fifo_free);
+      tb_top.fifo_watch_cycles[hart]++;
+      if (fifo_wr_valid === 1'b1) tb_top.fifo_words[hart]++;
+      if (fifo_free === 8'd0) tb_top.fifo_full_cycles[hart]++;
+      if (backlog == 0) tb_top.fifo_empty_cycles[hart]++;
+      if (backlog > tb_top.fifo_backlog_high[hart]) tb_top.fifo_backlog_high[hart] = backlog;
+    end
+  end
+
+endmodule
+
+bind sbt_enc_fifo tb_top_fifo_watch u_tb_fifo_watch (
+    .clk_core     (clk_core),
+    .rst_core_n   (rst_core_n),
+    .fifo_wr_valid(fifo_wr_valid),
+    .fifo_free    (fifo_free)
+);
