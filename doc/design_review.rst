@@ -517,4 +517,59 @@ interval that held items.
      - dt_wrap_chase (the pointer chase in the wrapped on-chip buffer, decoded from an entry point)
      - met. dt_wrap_chase decodes every hart from an entry point of the wrapped buffer
 
+Review of the banked FIFO
+-------------------------
+
+The architecture gives each hart's FIFO one 128x64 register file that
+reads a word a fabric cycle, which cannot send a hart's frames back to
+back as the funnel's weights need. Each FIFO is therefore built as two
+64x64 register files banked by word parity and read a frame at a time
+(Encoder microarchitecture, section Back-end flow control). Two reviews
+worked cases through the requirements, the architecture and that plan,
+without the RTL, after the change was built. They also found that the
+architecture still describes one macro a hart and a drain of 8 bytes a
+fabric cycle. The project's documents give the banked design, and 16
+``fakeregfile_64x64`` macros at full size, 4 in the two-hart fabric unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 7 27 16 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - R39
+     - A drop starts with the stream at an odd word count, so the first word of a frame waits in the FIFO for a second word that the dropped groups never bring. The frame is never read, ``fifo_free`` stays at 127, and with OVF_SPACE 128 the drop never ends, so the overflow marker, and the FLUSH or disable behind it, never come.
+     - high
+     - The encoder counts an OVF_SPACE of 128 as 127 (interface specification, Overflow and stall).
+     - ovf_space_half_frame
+     - PENDING_R39
+   * - R40
+     - The plan left open whether a turn waits for its hart. A turn that waits would hold the funnel for 16 frame times for a filtered hart of weight 15 while the other harts overflow.
+     - medium
+     - A hart keeps the grant only while it offers a frame and has turn left, and otherwise the next hart that offers one is granted in the same cycle (interface specification, Frames and segments).
+     - formal-funnel (the turn and progress tasks, progress bounded by the other harts' weights), funnel_weights
+     - met. Both proved and passing in CI
+   * - R41
+     - At the nominal clocks one hart supplies at most 0.75 frames a fabric cycle, so two busy harts at weights 15 and 3 share about 77% and 23%, not 80% and 20%.
+     - medium
+     - The interface specification gives each hart the lower of its supply and its weighted share, with this case as the example.
+     - funnel_weights_two, which runs the fabric at 250 MHz so that the 80% share is reachable
+     - met at 250 MHz, listed among the known issues at the nominal clocks
+   * - R42
+     - The register file's outputs hold a read frame while the writer can fill the same row again. A flag read from the flag flops when that frame moves into the stager would be the next lap's flag.
+     - medium
+     - The read registers the flag together with the macro outputs, and only even-word stores write a flag.
+     - formal-fifo (every frame carries the flag of its first word, with the FIFO full and wrapping)
+     - met. Proved in CI
+   * - R43
+     - With a dead sink the funnel discarding one frame a cycle, round robin, would drain each of eight busy harts at an eighth of a frame a cycle, so their FIFOs fill and ``stall`` rises.
+     - low
+     - A discarding funnel takes the frame that every hart offers in each cycle (interface specification, On-chip buffer sink).
+     - formal-funnel (the discard task proves that a discarding funnel takes every offered frame), stop_on_full and axi_stop_on_full
+     - met. Proved and passing in CI
+
 Nothing in the requirements was eased by this review.

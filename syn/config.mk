@@ -51,6 +51,11 @@ else ifeq ($(SBT_UNIT),fabric)
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
   export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
   export CORE_UTILIZATION = 30
+  # The FIFO register files take their write data straight from boundary
+  # ports and see their clock later than the flops, and routing took up to
+  # 7.3 ps of hold slack at their pins at the fast corner, so hold is
+  # repaired to 20 ps before routing.
+  export HOLD_SLACK_MARGIN = 20
 else ifeq ($(SBT_UNIT),top2)
   export DESIGN_NAME = sbt_top
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
