@@ -66,6 +66,18 @@ GLS_INSTANCE_OF = $(if $(GLS_ENCODER_WRAPPER),$(shell awk '$$1 == "$(1)" { print
 GLS_FRONT_INSTANCE = $(call GLS_INSTANCE_OF,sbt_frontend)
 GLS_BACK_INSTANCE = $(call GLS_INSTANCE_OF,sbt_enc_back)
 
+# DATA UNIT
+# The data unit between the front end and the back end is not a layout
+# unit of the flow, so no unit netlist holds it and it runs from its RTL.
+# Every encoder file but those of the two units is compiled, which gives
+# the wrapper, the data unit and their library modules. The reset check
+# covers only the netlists, so the data unit's flops are not in it, and
+# every result line lists the data unit as RTL.
+GLS_UNIT_FILE_OF = $(shell grep -l '^module $(1)\b' $(call GLS_RTL_OF,$(GLS_ENCODER_LIST)))
+GLS_UNIT_RTL = $(call GLS_UNIT_FILE_OF,sbt_frontend) $(call GLS_UNIT_FILE_OF,sbt_enc_back)
+GLS_ENCODER_RTL = $(filter-out $(GLS_UNIT_RTL),$(call GLS_RTL_OF,$(GLS_ENCODER_LIST)))
+GLS_DATA_RTL = $(shell grep -l '^module sbt_enc_data\b' $(GLS_ENCODER_RTL))
+
 # NETLIST KINDS
 # A unit counts as routed only when its netlist is the routed one of this
 # build folder, the stamp beside it names a finished layout of the tree's
@@ -139,9 +151,7 @@ GLS_AXI_GROUPS ?= 2000
 GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
 GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
-GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v \
-  $(filter-out $(GLS_ENCODER_WRAPPER),$(call GLS_RTL_OF,$(GLS_ENCODER_LIST))), \
-  $(call GLS_RTL_OF,$(GLS_TOP_LIST)))
+GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v $(GLS_UNIT_RTL),$(call GLS_RTL_OF,$(GLS_TOP_LIST)))
 GLS_AXI_SLAVE := dv/tb/common/sbt_tb_axi_slave.sv
 
 .PHONY: gls gls-encoder gls-encoder-build gls-encoder-sv48 gls-encoder-sv39 \
@@ -160,7 +170,9 @@ GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
 GLS_WRAPPER_CHECK = test -n "$(GLS_ENCODER_WRAPPER)" \
   || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
   test -n "$(GLS_FRONT_INSTANCE)" -a -n "$(GLS_BACK_INSTANCE)" \
-  || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }
+  || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }; \
+  test $(words $(GLS_UNIT_RTL)) -eq 2 -a $(words $(GLS_DATA_RTL)) -eq 1 \
+  || { echo "FAIL: no single file of sbt_frontend, sbt_enc_back and sbt_enc_data in $(GLS_ENCODER_LIST)"; exit 1; }
 
 # ENCODER BUILD
 # The reset check covers the flops of both units in units mode.
@@ -194,9 +206,11 @@ gls-encoder-build: flow-home
 	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$name.v"; \
 	  done; \
 	  $(GLS_WRAPPER_CHECK); \
+	  echo "enc_data rtl $(GLS_DATA_RTL)" >> $(GLS_ENCODER_DIR)/netlists.txt; \
+	  echo "gls-encoder: units mode, data unit from its RTL $(GLS_DATA_RTL)"; \
 	  $(PYTHON) dv/gls/gls_clocks.py --netlist enc_front=$(GLS_ENCODER_DIR)/front.v \
 	    enc_back=$(GLS_ENCODER_DIR)/back.v || exit 1; \
-	  scopes="dut.$(GLS_FRONT_INSTANCE) dut.$(GLS_BACK_INSTANCE)"; rtl=$(GLS_ENCODER_WRAPPER);; \
+	  scopes="dut.$(GLS_FRONT_INSTANCE) dut.$(GLS_BACK_INSTANCE)"; rtl="$(GLS_ENCODER_RTL)";; \
 	*) echo "FAIL: GLS_ENCODER_MODE must be flat or units"; exit 1;; \
 	esac; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) --netlist $$netlists \
@@ -278,6 +292,8 @@ gls-fabric-build: flow-home
 	  echo "$$name $$kind $$source" >> $(GLS_FABRIC_DIR)/netlists.txt; \
 	  echo "gls-fabric: $$name from the $$kind netlist $$source"; \
 	done; \
+	echo "enc_data rtl $(GLS_DATA_RTL)" >> $(GLS_FABRIC_DIR)/netlists.txt; \
+	echo "gls-fabric: enc_data from its RTL $(GLS_DATA_RTL)"; \
 	$(PYTHON) dv/gls/gls_clocks.py \
 	  --netlist $(foreach unit,enc_front enc_back fabric,$(unit)=$(GLS_FABRIC_DIR)/$(unit).v) || exit 1; \
 	sed -e '/^ *sbt_fabric #($$/,/^ *) u_fabric ($$/c\  sbt_fabric u_fabric (' rtl/sbt_top.v \
