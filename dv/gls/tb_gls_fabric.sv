@@ -98,7 +98,8 @@ module tb_gls_fabric;
 
   // DUT
   // sbt_top with each encoder's two layout units and the fabric side as
-  // netlists.
+  // netlists. The data unit of each encoder is not a layout unit, so it
+  // runs from its RTL.
   reg [SBT_FAB_APB_ADDR_W-1:0] paddr = 0;
   reg psel = 1'b0;
   reg penable = 1'b0;
