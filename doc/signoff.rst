@@ -354,7 +354,9 @@ the FIFO always read. The second is the sv39_upper program at VA 39, BMAP
 1, no cache or return stack, in stall mode, where the FIFO reader holds
 until stall rises and the core model honours stall. It then runs the
 two-hart build with the fabric netlist and, for both harts, the encoder as
-its two unit netlists inside the RTL wrapper ``sbt_encoder``, twice:
+its two unit netlists inside the RTL wrapper ``sbt_encoder``, with the
+data unit (``sbt_enc_data``), which has no layout unit, from its RTL,
+twice:
 through the on-chip buffer, and through the AXI writer with W ready gaps,
 random response latency and one SLVERR, checking STATUS.ERR, ERR_ADDR,
 SINK_WPTR and SINK_IPTR. Both benches tie the memory record ports low, so
@@ -391,8 +393,19 @@ these models: a flop's D pin tied to another bit's net (a stream byte
 differs from the model) and a flop's clock pin tied low (FIFO write data
 unknown from 150.8 ns).
 
-``make gls`` has not run on this tree. On the routed netlists of release
-1.0's ``make pnr`` build folder, the four runs of ``make gls`` passed, run
+On the present tree, ``make gls GLS_ENCODER_MODE=units`` ran on the
+synthesized netlists of ``make synth-enc_front``, ``make synth-enc_back``
+and ``make synth-fabric``, because no unit has a signed-off layout of this
+tree. All four runs passed, one after another on one core: the sv48 replay
+(3,000 groups, 1,104 bytes equal to the model, 532 s), the sv39 stall run
+(1,220 groups, stall raised 5 times with no drop, 411 s), the fabric buffer
+run (3,000 groups a hart, 2,634 s) and the AXI run (2,000 groups a hart,
+SLVERR on burst 8, ERR_ADDR 0x8_0000_0800, 859 s). Every changed byte was
+found, and the reset checks found none of the encoder's 1,201 and the
+fabric's 5,298 reset flops unknown. The data unit ran as idle RTL, outside
+the reset check. The routed runs of this tree have not been made.
+
+On the routed netlists of release 1.0's ``make pnr`` build folder, the four runs of ``make gls`` passed, run
 as ``make -j2 gls-encoder-sv48 gls-encoder-sv39`` beside the fabric side's
 layout (4 min) and ``make -j2 gls-fabric-buffer gls-fabric-axi`` after it
 (26 min, peak 2.0 GiB). Every result line named each netlist routed, every
