@@ -719,6 +719,34 @@ module tb_sbt_regs;
     end
   endtask
 
+  // OVF_SPACE RANGE
+  // Every code of bits 7:0, with random bits above the field. Only 1 to 127
+  // words are taken, because a half frame can stay in the FIFO through a
+  // whole drop.
+  task automatic test_ovf_space();
+    logic [31:0] expected = 32'd32;
+    logic [31:0] rdata;
+    bit error;
+    int refused = 0;
+    for (int code = 0; code < 256; code++) begin
+      transfer(1'b1, REG_OVF_SPACE, {24'($urandom), 8'(code)}, 4'hf, rdata, error);
+      if (error != (code == 0 || code > 127))
+        fail($sformatf("OVF_SPACE %0d %s", code, error ? "refused" : "accepted"));
+      if (error) refused++;
+      else expected = 32'(code);
+      read_check(REG_OVF_SPACE, expected, $sformatf("OVF_SPACE after a write of %0d", code));
+      if (cfg_ovf_space !== expected[7:0])
+        fail($sformatf("cfg_ovf_space 0x%02h after a write of %0d", cfg_ovf_space, code));
+    end
+    if (refused != 129) fail($sformatf("%0d OVF_SPACE codes refused", refused));
+
+    // The upper limit and the first refused value in turn
+    write_ok(REG_OVF_SPACE, 32'd127, "OVF_SPACE 127");
+    write_refused(REG_OVF_SPACE, 32'd128, "OVF_SPACE 128");
+    read_check(REG_OVF_SPACE, 32'd127, "OVF_SPACE after 128");
+    if (cfg_ovf_space !== 8'd127) fail("cfg_ovf_space changed by a refused write of 128");
+  endtask
+
   // BUFFER WINDOW
   // A window read waits for the sink, so it may take wait states.
   task automatic window_read(input logic [16:0] addr, output logic [31:0] rdata, output bit error);
@@ -794,6 +822,7 @@ module tb_sbt_regs;
     test_reset();
     test_window();
     test_config_reset();
+    test_ovf_space();
 
     $display("transfers %0d", transfers);
     if (errors != 0) begin
