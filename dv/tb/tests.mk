@@ -110,6 +110,12 @@ disable_during_drop_PROGS := $(MEASURED)
 disable_during_drop_SET := bmap=16 max_records=100000
 stall_limit_PROGS := $(MEASURED)
 stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
+# OVF_SPACE 127 with harts 0 and 1 under a slow fabric clock. Groups of eight
+# instructions at BMAP 1 and SYNC_PER 16 fill the FIFO quickly, so that each
+# drop waits for the FIFO to drain down to a half frame.
+ovf_space_half_frame_PROGS := branch_dense interp_table
+ovf_space_half_frame_SET := va=64 bmap=1 jtc=0 ras=0 sync_per=16 group_instructions=8 \
+  ovf_space=127 max_records=60000
 trap_storm_entry_PROGS := sys_write sys_counter
 trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)

@@ -1617,6 +1617,160 @@ module tb_top;
     end
   endtask
 
+  // OVERFLOW SPACE OF A HALF FRAME
+  // The FIFO is read in whole frames, so a drop that begins with an odd
+  // number of words in the hart's stream keeps the first word of a frame in
+  // the FIFO until the marker. OVF_SPACE 127 must still let every such drop
+  // end, and 128 must be refused.
+  localparam logic [7:0] HALF_FRAME_HARTS = 8'h03;
+  localparam int HALF_FRAME_SLOW_PS = 4000;
+  localparam logic [31:0] HALF_FRAME_WINDOW = 32'h0010_0000;
+  localparam logic [3:0] PACKET_PAD = 4'h0;
+  localparam logic [3:0] PACKET_MAP = 4'h1;
+  localparam logic [3:0] PACKET_PMAP = 4'h2;
+  localparam logic [3:0] PACKET_ADDR = 4'h3;
+  localparam logic [3:0] PACKET_JTC = 4'h4;
+  localparam logic [3:0] PACKET_SYNC = 4'h5;
+  localparam logic [3:0] PACKET_TRAP = 4'h6;
+  localparam logic [3:0] PACKET_OVF = 4'h7;
+  localparam logic [3:0] PACKET_STOP = 4'h8;
+  localparam logic [3:0] PACKET_JCOUNT = 4'h9;
+
+  logic [7:0] walk_stream[$];
+
+  function automatic void collect_stream(int hart);
+    walk_stream.delete();
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+        int frame = base + 16 * slot;
+        if (code == 4'b1000 && image[frame] == 8'h00) continue;
+        if (int'(code[2:0]) != hart) continue;
+        for (int b = 0; b < frame_bytes; b++) walk_stream.push_back(image[frame+b]);
+      end
+    end
+  endfunction
+
+  // Length from the header and the hart's configuration, with data trace
+  // off. A header that such a hart never sends gives 0.
+  function automatic int packet_bytes(int offset, int hart);
+    logic [7:0] header = walk_stream[offset];
+    int bmap = int'(hart_cfg[hart][12:7]);
+    int address_bytes = (int'(hart_cfg[hart][6:0]) + 7) / 8;
+    int count;
+    case (header[3:0])
+      PACKET_PAD: return (header == 8'h00) ? 1 : 0;
+      PACKET_MAP: return 1 + ((bmap > 4) ? (bmap + 3) / 8 : 0);
+      PACKET_PMAP: begin
+        if (offset + 1 >= walk_stream.size()) return 0;
+        count = int'(walk_stream[offset+1][4:0]);
+        return 2 + ((count > 7) ? count / 8 : 0);
+      end
+      PACKET_ADDR, PACKET_OVF, PACKET_STOP: return 2 + int'(header[7:5]);
+      PACKET_JTC: return 1;
+      PACKET_SYNC: return 16 + address_bytes;
+      PACKET_TRAP: return 18 + int'(header[7:5]) + address_bytes;
+      PACKET_JCOUNT: return (header[7:4] == 4'h0) ? 3 : 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // The marker's partial map and jump count come ahead of its OVF, so the
+  // drop began where the first of them starts.
+  function automatic void count_overflows(int hart, output int overflows, output int odd_drops,
+                                          output int odd_packets);
+    int offset = 0;
+    int marker_start = -1;
+    overflows   = 0;
+    odd_drops   = 0;
+    odd_packets = 0;
+    collect_stream(hart);
+    while (offset < walk_stream.size()) begin
+      int bytes = packet_bytes(offset, hart);
+      logic [3:0] kind = walk_stream[offset][3:0];
+      if (bytes == 0 || offset + bytes > walk_stream.size()) begin
+        fail($sformatf(
+             "hart %0d: header 0x%02h at stream byte %0d cannot be walked",
+             hart,
+             walk_stream[offset],
+             offset
+             ));
+        return;
+      end
+      if (kind == PACKET_PMAP || kind == PACKET_JCOUNT) begin
+        if (marker_start < 0) marker_start = offset;
+      end else begin
+        if (kind == PACKET_OVF) begin
+          int drop_start = (marker_start < 0) ? offset : marker_start;
+          overflows++;
+          if ((drop_start / 8) % 2 == 1) odd_drops++;
+          if ((offset / 8) % 2 == 1) odd_packets++;
+        end
+        marker_start = -1;
+      end
+      offset += bytes;
+    end
+  endfunction
+
+  task automatic test_ovf_space_half_frame();
+    int odd_total = 0;
+
+    // Refused above 127, old value kept
+    apb.check(REG_OVF_SPACE, 32'd32);
+    apb.write_refused(REG_OVF_SPACE, 32'd128);
+    apb.write_refused(REG_OVF_SPACE, 32'h0000_0180);
+    apb.check(REG_OVF_SPACE, 32'd32);
+    apb.write(REG_OVF_SPACE, 32'd127);
+    apb.check(REG_OVF_SPACE, 32'd127);
+
+    for (int h = 0; h < HARTS; h++) begin
+      if (!HALF_FRAME_HARTS[h]) continue;
+      void'(cores[h].load_retire(retire_path[h], max_records));
+      cores[h].bubble_percent = rng.between(0, 10);
+    end
+    // The system memory window is read from the memory model, so the
+    // readback costs no APB transfers.
+    sink_size = HALF_FRAME_WINDOW;
+    random_axi_gaps();
+    hold_cores(1'b1);
+    configure();
+    apb.check(REG_OVF_SPACE, 32'(ovf_space));
+    start_session(1'b1, HALF_FRAME_HARTS, 1'b1);
+    fabric_speed(HALF_FRAME_SLOW_PS);
+    hold_cores(1'b0);
+    wait_cores_finished(400000);
+    fabric_speed(fabric_run_half_ps);
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    add_model_checks(1'b1);
+    require_drops(test);
+
+    if (sink_error || wrapped) begin
+      fail("error or wrap in the window, so the streams cannot be walked from their start");
+      return;
+    end
+    for (int h = 0; h < HARTS; h++) begin
+      int overflows;
+      int odd_drops;
+      int odd_packets;
+      if (!HALF_FRAME_HARTS[h]) continue;
+      count_overflows(h, overflows, odd_drops, odd_packets);
+      apb.check(REG_OVF_COUNT + 17'(4 * h), 32'(overflows));
+      note($sformatf(
+           "hart %0d: %0d overflows, %0d began on an odd word count, %0d OVF packets in an odd word",
+           h,
+           overflows,
+           odd_drops,
+           odd_packets
+           ));
+      odd_total += odd_drops;
+    end
+    if (odd_total == 0)
+      fail("no overflow began on an odd word count, so the half frame was not held");
+  endtask
+
   task automatic test_flush_sequence();
     logic [31:0] first_wptr;
     logic [31:0] status;
@@ -3506,6 +3660,7 @@ module tb_top;
       end
       "disable_during_drop": test_disable_during_drop();
       "stall_limit": test_stall_limit();
+      "ovf_space_half_frame": test_ovf_space_half_frame();
       "trap_storm_entry": begin
         entry_gap_limit = ((sync_per + 60) * 33) / 16 + 2;
         test_programs(max_records);
