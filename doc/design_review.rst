@@ -545,8 +545,8 @@ fabric cycle. The project's documents give the banked design, and 16
      - A drop starts with the stream at an odd word count, so the first word of a frame waits in the FIFO for a second word that the dropped groups never bring. The frame is never read, ``fifo_free`` stays at 127, and with OVF_SPACE 128 the drop never ends, so the overflow marker, and the FLUSH or disable behind it, never come.
      - high
      - The encoder counts an OVF_SPACE of 128 as 127 (interface specification, Overflow and stall).
-     - ovf_space_half_frame
-     - PENDING_R39
+     - ovf_space_half_frame (two harts overflowing at OVF_SPACE 128, dozens of drops from an odd word count) and unit-regs
+     - met. Both pass. Without the mend, ovf_space_half_frame ends with FLUSH still pending and a hart dropping to its last group
    * - R40
      - The plan left open whether a turn waits for its hart. A turn that waits would hold the funnel for 16 frame times for a filtered hart of weight 15 while the other harts overflow.
      - medium

@@ -115,7 +115,7 @@ stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
 # drop waits for the FIFO to drain down to a half frame.
 ovf_space_half_frame_PROGS := branch_dense interp_table
 ovf_space_half_frame_SET := va=64 bmap=1 jtc=0 ras=0 sync_per=16 group_instructions=8 \
-  ovf_space=127 max_records=60000
+  ovf_space=128 max_records=60000
 trap_storm_entry_PROGS := sys_write sys_counter
 trap_storm_entry_SET := bmap=4 jtc=0 ras=0 sync_per=64
 flush_sequence_PROGS := $(MEASURED)

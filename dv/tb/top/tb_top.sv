@@ -1715,13 +1715,13 @@ module tb_top;
   task automatic test_ovf_space_half_frame();
     int odd_total = 0;
 
-    // Refused above 127, old value kept
+    // Refused above 128, old value kept
     apb.check(REG_OVF_SPACE, 32'd32);
-    apb.write_refused(REG_OVF_SPACE, 32'd128);
-    apb.write_refused(REG_OVF_SPACE, 32'h0000_0180);
+    apb.write_refused(REG_OVF_SPACE, 32'd129);
+    apb.write_refused(REG_OVF_SPACE, 32'h0000_0181);
     apb.check(REG_OVF_SPACE, 32'd32);
-    apb.write(REG_OVF_SPACE, 32'd127);
-    apb.check(REG_OVF_SPACE, 32'd127);
+    apb.write(REG_OVF_SPACE, 32'd128);
+    apb.check(REG_OVF_SPACE, 32'd128);
 
     for (int h = 0; h < HARTS; h++) begin
       if (!HALF_FRAME_HARTS[h]) continue;

@@ -720,9 +720,8 @@ module tb_sbt_regs;
   endtask
 
   // OVF_SPACE RANGE
-  // Every code of bits 7:0, with random bits above the field. Only 1 to 127
-  // words are taken, because a half frame can stay in the FIFO through a
-  // whole drop.
+  // Every code of bits 7:0, with random bits above the field. 1 to 128
+  // words are taken.
   task automatic test_ovf_space();
     logic [31:0] expected = 32'd32;
     logic [31:0] rdata;
@@ -730,7 +729,7 @@ module tb_sbt_regs;
     int refused = 0;
     for (int code = 0; code < 256; code++) begin
       transfer(1'b1, REG_OVF_SPACE, {24'($urandom), 8'(code)}, 4'hf, rdata, error);
-      if (error != (code == 0 || code > 127))
+      if (error != (code == 0 || code > 128))
         fail($sformatf("OVF_SPACE %0d %s", code, error ? "refused" : "accepted"));
       if (error) refused++;
       else expected = 32'(code);
@@ -738,13 +737,13 @@ module tb_sbt_regs;
       if (cfg_ovf_space !== expected[7:0])
         fail($sformatf("cfg_ovf_space 0x%02h after a write of %0d", cfg_ovf_space, code));
     end
-    if (refused != 129) fail($sformatf("%0d OVF_SPACE codes refused", refused));
+    if (refused != 128) fail($sformatf("%0d OVF_SPACE codes refused", refused));
 
     // The upper limit and the first refused value in turn
-    write_ok(REG_OVF_SPACE, 32'd127, "OVF_SPACE 127");
-    write_refused(REG_OVF_SPACE, 32'd128, "OVF_SPACE 128");
-    read_check(REG_OVF_SPACE, 32'd127, "OVF_SPACE after 128");
-    if (cfg_ovf_space !== 8'd127) fail("cfg_ovf_space changed by a refused write of 128");
+    write_ok(REG_OVF_SPACE, 32'd128, "OVF_SPACE 128");
+    write_refused(REG_OVF_SPACE, 32'd129, "OVF_SPACE 129");
+    read_check(REG_OVF_SPACE, 32'd128, "OVF_SPACE after 129");
+    if (cfg_ovf_space !== 8'd128) fail("cfg_ovf_space changed by a refused write of 129");
   endtask
 
   // BUFFER WINDOW
