@@ -2521,7 +2521,6 @@ module tb_top;
     real utilization;
     real valid_share;
     real gigabytes;
-    logic [31:0] count;
     string streams = "";
     string records = "";
 
@@ -2572,17 +2571,7 @@ module tb_top;
     core_cycles(20);
     flush_session();
     read_axi_sink();
-    for (int h = 0; h < HARTS; h++) begin
-      apb.read(REG_OVF_COUNT + 17'(4 * h), count);
-      if (count != 0 || drops[h] != 0 || ovf_marks[h] != 0)
-        fail($sformatf(
-             "hart %0d: OVF_COUNT %0d, %0d groups dropped, %0d overflow markers",
-             h,
-             count,
-             drops[h],
-             ovf_marks[h]
-             ));
-    end
+    check_no_overflow();
     add_model_checks(1'b0);
 
     for (int h = 0; h < HARTS; h++) begin
