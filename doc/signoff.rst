@@ -66,15 +66,41 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` has not passed on the present tree. ``make pnr-enc_back``
-(``JOBS=6``) ran on it through the clock tree and global routing and was
-stopped in the detailed router's first pass, at 60% with 8,479
-violations after 18 minutes and 19.9 GB, to free the machine. After the
-clock tree the worst setup slack was +0.61 ps (WC) with 1,700 hold
-buffers inserted, the first the back end has needed, because a boundary
-input's minimum delay is now 0. Global routing had no overflow (26.6% of
-the resources), and afterwards the worst setup slack was +1.59 ps (WC)
-with 54,457 cells. The front end and the fabric side were not laid out.
+``make pnr`` has not passed on the present tree.
+
+The first ``make pnr-fabric`` (``JOBS=7``) laid out the fabric side in
+1 h 16 min with a peak of 21,271 MB in the detailed router. Every net was
+routed with no router DRC violation, and setup held at both corners: in
+clk_core +189.4 ps (WC) and +367.1 ps (BC), in clk_fabric +475.2 ps and
++440.4 ps. Recovery and removal kept at least +26.6 ps. Hold failed at the
+fast corner, with 802 hold buffers in place and hold repaired to 0 before
+routing.
+
+- In clk_core the worst was -7.3 ps, on the write data of a FIFO register
+  file. The data comes from a boundary input through the write gate
+  alone, and a boundary input's minimum delay is 0.
+- In clk_fabric the worst was -4.8 ps, on a register file's read enable.
+  The register files' clock pins see about 100 ps more insertion than the
+  flops at the fast corner (319 ps against 191 to 225 ps).
+
+The flops saw 161 to 195 ps (WC) and 94 to 120 ps (BC) of clk_core
+insertion and 326 to 376 ps and 191 to 225 ps of clk_fabric insertion.
+Every gray bus kept at least 338.6 ps of its bound. The config now repairs
+the fabric side's hold to 20 ps before routing.
+
+The second ``make pnr-fabric``, with that repair, signed off in 1 h 42 min with a peak
+of 21,330 MB: every net routed, no router DRC violation, setup +194.1 ps (WC)
+and +368.5 ps (BC) in clk_core and +483.2 ps and +447.0 ps in clk_fabric, hold
++58.3 ps (WC) and +7.0 ps (BC) in clk_core and +55.0 ps and +17.9 ps in
+clk_fabric, with 1,128 hold buffers.
+
+``make pnr-enc_back`` ran three times on the present tree without
+finishing. The first stopped in the detailed router's first pass to free
+the machine, after +1.59 ps (WC) setup after global routing with 1,700
+hold buffers and 54,457 cells. The second was ended by the out-of-memory
+killer at 70% of that pass, when the router held 22.5 GB beside a test
+build. The third was stopped in placement to give the machine to the
+fabric side's second layout. The front end was not laid out.
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
@@ -440,7 +466,7 @@ Coverage, proofs and mutants
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
 list, with the cover points of the checkers. In the CI run of the present
 tree (Continuous integration) it reached lines 765 of 766 (99.9%) and
-branches 703 of 708 (99.3%). Every one of the 58 cover points is reached,
+branches 704 of 710 (99.2%). Every one of the 58 cover points is reached,
 the 22 range points of the configuration sweep among them, which include
 each data mode and each table size. The packer's pad request against a
 carry above 24 bytes is reached by the packer bench, whose data is
@@ -609,10 +635,11 @@ step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
 empty HOME, package installation included, and every step passed. The
-8-core run is of the present tree (97 top-level and encoder runs, 573
-model tests, every unit bench, the proofs and all 115 mutant rows). It
-started at a load average of 7.0 from other jobs on the machine, and its
-summary line gives 2,222 s and 14,794 s for the steps of ``make ci``. The
+8-core run is of the present tree before its last test (99 top-level and
+encoder runs, 573 model tests, every unit bench, the proofs and all 115
+mutant rows). It ran beside the fabric side's second layout, which took
+seven cores until its detailed router, and its summary line gives 2,892 s
+and 15,170 s for the steps of ``make ci``. The
 2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
 ``make pnr`` and has not been repeated on this tree.
 
@@ -625,11 +652,11 @@ summary line gives 2,222 s and 14,794 s for the steps of ``make ci``. The
      - processor time
      - steps, wall and processor time
    * - 8
-     - 37.1 minutes
-     - 14,804 s
-     - formal 1,246 s and 2,992 s, test 1,965 s and 3,575 s, units 331 s
-       and 788 s, mutants 1,891 s and 7,331 s, elab 36 s, lint 22 s,
-       coverage 30 s
+     - 48.3 minutes
+     - 15,170 s
+     - formal 1,251 s and 2,683 s, test 2,383 s and 4,005 s, units 352 s
+       and 655 s, mutants 2,487 s and 7,737 s, elab 37 s, lint 26 s,
+       coverage 36 s
    * - 2 (``taskset -c 0,1``)
      - 49.7 minutes
      - 5,812 s
@@ -637,5 +664,7 @@ summary line gives 2,222 s and 14,794 s for the steps of ``make ci``. The
        and 319 s, mutants 1,335 s and 2,612 s, elab 15 s, lint 9 s,
        coverage 18 s. ``make pnr`` was pinned to the other six cores.
 
-The 8-core run was made on the present tree before its last changes to
-the documents.
+The 8-core run was made before ``ovf_space_half_frame`` and the
+OVF_SPACE case of the register bench joined the tree. Both were run on
+their own afterwards and pass (``make test TEST=ovf_space_half_frame
+SEED=47``, ``make unit-regs``).
