@@ -83,8 +83,9 @@ reset_fabric_ratio_low_PROGS := $(MEASURED)
 reset_fabric_ratio_low_SET := core_half_ps=1000 fabric_half_ps=2500
 reset_fabric_ratio_high_PROGS := $(MEASURED)
 reset_fabric_ratio_high_SET := core_half_ps=1250 fabric_half_ps=500
-# Core reset alone in traffic, the first APB access after it, and an enable
-# right after it, at the nominal clocks and at both ends of the ratio range
+# Core reset alone in a running session with the cores held, the first APB
+# access after it, and an enable right after it, at the nominal clocks and
+# at both ends of the ratio range
 reset_core_first_access_PROGS := $(MEASURED)
 reset_core_first_access_SET := max_records=6000
 reset_core_first_access_ratio_low_PROGS := $(MEASURED)
@@ -110,9 +111,10 @@ disable_during_drop_PROGS := $(MEASURED)
 disable_during_drop_SET := bmap=16 max_records=100000
 stall_limit_PROGS := $(MEASURED)
 stall_limit_SET := stall_en=1 stall_limit=64 0.stall_en=0 max_records=100000
-# OVF_SPACE 127 with harts 0 and 1 under a slow fabric clock. Groups of eight
-# instructions at BMAP 1 and SYNC_PER 16 fill the FIFO quickly, so that each
-# drop waits for the FIFO to drain down to a half frame.
+# OVF_SPACE 128, which the encoder counts as 127, with harts 0 and 1 under a
+# slow fabric clock. Groups of eight instructions at BMAP 1 and SYNC_PER 16
+# fill the FIFO quickly, so that each drop waits for the FIFO to drain down
+# to a half frame.
 ovf_space_half_frame_PROGS := branch_dense interp_table
 ovf_space_half_frame_SET := va=64 bmap=1 jtc=0 ras=0 sync_per=16 group_instructions=8 \
   ovf_space=128 max_records=60000

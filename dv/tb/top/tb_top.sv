@@ -1210,8 +1210,9 @@ module tb_top;
     finish_programs();
   endtask
 
-  // dt_flush_loop stops inside the loop closed by a direct jump, which
-  // data_walk reaches after its list setup.
+  // The dt_flush_loop window is meant to stop data_walk in its walk closed
+  // by a direct jump, after the list setup. Nothing checks where the stop
+  // lands.
   task automatic test_flush_open_map();
     int low = (test == "dt_flush_loop") ? 8200 : 300;
     int high = (test == "dt_flush_loop") ? 9800 : 2500;
@@ -1269,8 +1270,9 @@ module tb_top;
     if (!full) fail("FULL not set");
   endtask
 
-  // Core-domain reset at a random phase in mid-traffic, a group in the first
-  // cycle after it, and a flush while the core domain is held in reset.
+  // Core-domain reset at a random phase of a running session, with the cores
+  // held, a group in the first cycle after it, and a flush while the core
+  // domain is held in reset.
   task automatic core_reset_pulse(bit flush_inside);
     bit idle;
 
@@ -1321,8 +1323,9 @@ module tb_top;
     add_model_checks(1'b1, 1'b1);
   endtask
 
-  // Fabric-domain reset in mid-traffic, an APB transfer set up while the
-  // domain leaves reset, and a new session afterwards.
+  // Fabric-domain reset in a running session, with the cores held so that no
+  // record arrives during it, an APB transfer set up while the domain leaves
+  // reset, and a new session afterwards.
   task automatic test_reset_fabric();
     logic [31:0] data;
     logic [31:0] status;
@@ -1620,8 +1623,9 @@ module tb_top;
   // OVERFLOW SPACE OF A HALF FRAME
   // The FIFO is read in whole frames, so a drop that begins with an odd
   // number of words in the hart's stream keeps the first word of a frame in
-  // the FIFO until the marker. OVF_SPACE 127 must still let every such drop
-  // end, and 128 must be refused.
+  // the FIFO until the marker. OVF_SPACE 128 is accepted, and the encoder
+  // counts it as 127 so that every such drop still ends. A drop that never
+  // ended would leave FLUSH pending and fail the IDLE poll.
   localparam logic [7:0] HALF_FRAME_HARTS = 8'h03;
   localparam int HALF_FRAME_SLOW_PS = 4000;
   localparam logic [31:0] HALF_FRAME_WINDOW = 32'h0010_0000;
@@ -3223,10 +3227,11 @@ module tb_top;
   endtask
 
   // CORE RESET AND THE FIRST ACCESS AFTER IT
-  // A core-domain reset alone in mid-traffic. The APB side reads STATUS and
-  // SINK_WPTR from the first fabric cycle after the core domain has left
-  // reset, a hart is enabled right after it, and the first SYNC of every
-  // hart after the reset is held to the timebase.
+  // A core-domain reset alone in a running session, with the cores held.
+  // The APB side reads STATUS and SINK_WPTR from the first fabric cycle
+  // after the core domain has left reset, a hart is enabled right after it,
+  // and the first SYNC of every hart after the reset is held to the
+  // timebase.
   localparam int RESET_HOLD_CYCLES = 8;  // every presented group decided
   localparam int RESET_QUIET_FABRIC = 16;  // frames past the FIFOs reach the sink
   localparam int RESYNC_CORE_CYCLES = 40;  // past the 32 cycles of the restart bound
