@@ -69,7 +69,7 @@ Runs on the present tree
 ``make pnr`` has not passed on the present tree.
 
 The first ``make pnr-fabric`` (``JOBS=7``) laid out the fabric side in
-1 h 16 min with a peak of 21,271 MB in the detailed router. Every net was
+1 h 16 min with a peak of 21,271 MiB in the detailed router. Every net was
 routed with no router DRC violation, and setup held at both corners: in
 clk_core +189.4 ps (WC) and +367.1 ps (BC), in clk_fabric +475.2 ps and
 +440.4 ps. Recovery and removal kept at least +26.6 ps. Hold failed at the
@@ -85,14 +85,14 @@ routing.
 
 The flops saw 161 to 195 ps (WC) and 94 to 120 ps (BC) of clk_core
 insertion and 326 to 376 ps and 191 to 225 ps of clk_fabric insertion.
-Every gray bus kept at least 338.6 ps of its bound. The config now repairs
+Every gray bus kept at least 338.6 ps of its bound. The config repairs
 the fabric side's hold to 20 ps before routing.
 
-The second ``make pnr-fabric``, with that repair, signed off in 1 h 42 min with a peak
-of 21,330 MB: every net routed, no router DRC violation, setup +194.1 ps (WC)
-and +368.5 ps (BC) in clk_core and +483.2 ps and +447.0 ps in clk_fabric, hold
-+58.3 ps (WC) and +7.0 ps (BC) in clk_core and +55.0 ps and +17.9 ps in
-clk_fabric, with 1,128 hold buffers.
+The second ``make pnr-fabric``, with that repair, signed off in 1 h 42
+min with a peak of 21,330 MiB: every net routed, no router DRC violation,
+setup +194.1 ps (WC) and +368.5 ps (BC) in clk_core and +483.2 ps and
++447.0 ps in clk_fabric, hold +58.3 ps (WC) and +7.0 ps (BC) in clk_core
+and +55.0 ps and +17.9 ps in clk_fabric, with 1,128 hold buffers.
 
 ``make pnr-enc_back`` ran three times on the present tree without
 finishing. The first stopped in the detailed router's first pass to free
@@ -421,22 +421,24 @@ unknown from 150.8 ns).
 
 On the present tree, ``make gls GLS_ENCODER_MODE=units`` ran on the
 synthesized netlists of ``make synth-enc_front``, ``make synth-enc_back``
-and ``make synth-fabric``, because no unit has a signed-off layout of this
-tree. All four runs passed, one after another on one core: the sv48 replay
-(3,000 groups, 1,104 bytes equal to the model, 532 s), the sv39 stall run
-(1,220 groups, stall raised 5 times with no drop, 411 s), the fabric buffer
-run (3,000 groups a hart, 2,634 s) and the AXI run (2,000 groups a hart,
-SLVERR on burst 8, ERR_ADDR 0x8_0000_0800, 859 s). Every changed byte was
-found, and the reset checks found none of the encoder's 1,201 and the
-fabric's 5,298 reset flops unknown. The data unit ran as idle RTL, outside
-the reset check. The routed runs of this tree have not been made.
+and ``make synth-fabric``, because no unit had a signed-off layout of this
+tree when they ran. All four runs passed, one after another on one core:
+the sv48 replay (3,000 groups, 1,104 bytes equal to the model, 532 s), the
+sv39 stall run (1,220 groups, stall raised 5 times with no drop, 411 s),
+the fabric buffer run (3,000 groups a hart, 2,634 s) and the AXI run
+(2,000 groups a hart, SLVERR on burst 8, ERR_ADDR 0x8_0000_0800, 859 s).
+Every changed byte was found, and the reset checks found none of the
+encoder's 1,201 and the fabric's 5,298 reset flops unknown. The data unit
+ran as idle RTL, outside the reset check. The routed runs of this tree
+have not been made.
 
-On the routed netlists of release 1.0's ``make pnr`` build folder, the four runs of ``make gls`` passed, run
-as ``make -j2 gls-encoder-sv48 gls-encoder-sv39`` beside the fabric side's
-layout (4 min) and ``make -j2 gls-fabric-buffer gls-fabric-axi`` after it
-(26 min, peak 2.0 GiB). Every result line named each netlist routed, every
-stream equalled the model, every changed byte was found, and no flop with
-a reset pin was X before the first edge or at the release.
+On the routed netlists of release 1.0's ``make pnr`` build folder, the
+four runs of ``make gls`` passed, run as ``make -j2 gls-encoder-sv48
+gls-encoder-sv39`` beside the fabric side's layout (4 min) and ``make -j2
+gls-fabric-buffer gls-fabric-axi`` after it (26 min, peak 2.0 GiB). Every
+result line named each netlist routed, every stream equalled the model,
+every changed byte was found, and no flop with a reset pin was X before
+the first edge or at the release.
 
 ==============  ==========  ==============================================
 run             simulation  result
@@ -456,7 +458,7 @@ flops known), the sv39 stall run (1,218 groups), the fabric buffer run
 (3,000 groups a hart, 4,834 reset flops known) and the AXI run with SLVERR
 (STATUS 0x9, ERR_ADDR 0x8_0000_0800), every stream equal to the model and
 every changed byte found. These were run as the single targets, not as one
-``make gls``. ``make gls`` needs the unit netlists of ``make
+``make gls``. ``make gls`` needs the flattened encoder netlist of ``make
 synth-encoder_flat`` and the unit syntheses where a unit has no routed
 netlist, and says so when they are missing.
 
@@ -621,7 +623,9 @@ each hart's stream is compared with the model byte for byte and decoded.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages the project uses and calls ``make ci``.
+``.ci/run`` installs the RISC-V compiler with picolibc, ``dtc``,
+``ccache`` and ``pytest`` and calls ``make ci``, which expects the other
+tools on the path (Sabang-TE, section Running the tests).
 All steps share one job server with a slot for each core, so the proofs,
 the bench compiles and the mutant copies never run more jobs than there
 are cores, and the FIFO proof and the longest top-level runs start first.
