@@ -9,9 +9,11 @@ the RTL of that part was written, and the review of the encoder storage
 revision worked through the revised design before the RTL was changed.
 The later reviews also read the RTL, the flow files and the runs as
 built. The last two columns give the test or run that covers the case
-and its result with the present tree. A run that has not been made says
-so, and the case is then also among the known issues (Sabang-TE, section
-Known issues).
+and its result with the present tree. Where a result comes from a run of
+an earlier tree (release 1.0's, which has no data trace, or the tree
+before the held filter configuration), the cell or its section says so. A
+run that has not been made says so, and the case is then also among the
+known issues (Sabang-TE, section Known issues).
 
 First review
 ------------
@@ -85,7 +87,7 @@ First review
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
      - make synth-encoder
-     - met, flattened encoder +262.2 ps of setup slack at the slow corner before placement (+5.6 ps in the first build)
+     - met, flattened encoder +256.7 ps of setup slack at the slow corner before placement (+5.6 ps in the first build), on the tree before the held filter configuration and not run on this tree
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -97,7 +99,7 @@ First review
      - medium
      - One 128x64 register-file macro per hart, and layout unit by unit from one config.
      - make synth-fabric, make synth, make pnr
-     - met. One 128x64 macro per hart, 698,395 instances at full size, and make pnr routed and signed off all three units in one build folder
+     - met for the FIFO, which is two 64x64 register-file macros a hart (section Review of the banked FIFO). make synth gives 1,189,719 instances at full size, on the tree before the held filter configuration and not run on this tree. Release 1.0's make pnr routed and signed off all three units in one build folder. make pnr has not run whole on this tree (known issues)
 
 Second review
 -------------
@@ -173,7 +175,7 @@ same way before the RTL was changed.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
      - make synth-encoder, make synth
-     - met except the return stack. 77,198 instances flattened and 81,536 cells with the units kept against 120,000. The return stack has 15,343 against 15,000 (known issues). make synth finishes at full size
+     - not met. make synth-encoder, on the tree before the held filter configuration and not run on this tree, gives 138,546 instances flattened and 143,382 cells with the units kept against 120,000, and the return stack (15,191 against 15,000), the data compressor (37,886 against 30,000) and the data unit (46,213 against 30,000) are over their budgets (known issues). make synth finishes at full size. Release 1.0 had 77,198 instances flattened and 81,536 cells with the units kept, with only the return stack over its budget
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
@@ -227,19 +229,19 @@ flow files and the stock flow.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
      - make synth-units, make synth-fabric, unit-backend, unit-queues, unit-frontend, make pnr-top2
-     - met in synthesis (front end +312.4 ps, back end +286.0 ps, +337.7 ps from the FIFO's write valid) and the unit benches pass. The joined check, make pnr-top2, not run (known issues)
+     - met in synthesis in the front end (+300.2 ps, make synth-enc_front). The back end keeps +99.6 ps (make synth-enc_back), under the 250 ps margin, from dp_push into its data packet count (known issues). The FIFO's write valid kept +337.7 ps in release 1.0's make synth-fabric and has not been read on this tree. The unit benches pass. The joined check, make pnr-top2, not run (known issues)
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
      - make pnr-fabric, make pnr-enc_front, make synth
-     - met. Routed, every gray bus of the fabric side keeps at least 451.4 ps of its bound and the front end's overflow count port 236.2 ps. The configuration false path misses some registers, which keep the 1,000 ps bound instead (known issues)
+     - met in release 1.0's layouts, where every gray bus of the fabric side kept at least 451.4 ps of its bound and the front end's overflow count port 236.2 ps. In the first make pnr-fabric of this tree every gray bus kept at least 338.6 ps. The configuration false path misses some registers, which keep the 1,000 ps bound instead (known issues)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
      - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
-     - met. All four runs pass on the three routed netlists of the make pnr build folder and on the synthesized netlists, every reset flop known and every stream equal to the model
+     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder. The routed runs of this tree have not been made
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
@@ -270,13 +272,13 @@ with the change and the run that now covers it.
      - medium
      - Both outcomes of a write (pointer, gray code and the free count for zero, one and two more words) are registered a cycle ahead and the valid only selects. The slot at the write pointer is stored whenever the free count shows room, so the valid stays off the macro's write gating.
      - make synth-fabric, make formal-fifo, reset_core, reset_fabric and the ratio tests
-     - met (+337.7 ps from the valid), proved and passing in CI
+     - met (+337.7 ps from the valid in release 1.0's make synth-fabric, not read on this tree), proved and passing in CI
    * - C2
      - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
      - medium
-     - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 37 that remain give each file at least three rows, except ``sbt_fabric.v`` with two. That file only connects the fabric units, and the draw script finds no third line in it that its operators can change. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
+     - Rows M064 to M102 were drawn with seed 4 from those twelve files. The 35 that the table holds give each file at least three rows, except ``sbt_fabric.v`` with two and ``sbt_enc_fifo.v`` with one, whose other rows left the table with their lines (Mutants, section Rows that left the table). ``sbt_fabric.v`` only connects the fabric units, and the draw script finds no third line in it that its operators can change. The survivors led to new checks: the register reset values in unit-regs, no FIFO word after idle in tb-enc, and reset_fabric_trace.
      - make mutants, rows M064 to M102
-     - 29 killed, 7 proved equivalent (M066, M074, M075, M079, M085, M100, M102) and M094 waived with its reason
+     - 28 killed, 6 proved equivalent (M066, M074, M075, M079, M085, M100) and M094 waived with its reason
    * - C3
      - Mutants M021, M040, M053 and M060 survived with no test or proof.
      - medium
@@ -294,7 +296,7 @@ with the change and the run that now covers it.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39, gls-fabric-axi)
-     - met on the three routed netlists, streams equal to the model and reset flops known, with SLVERR giving STATUS 0x9 and ERR_ADDR 0x8_0000_0800
+     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), streams equal to the model and reset flops known, with SLVERR on burst 8 giving ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists, with SLVERR giving STATUS 0x9. The routed runs of this tree have not been made
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
@@ -306,13 +308,13 @@ with the change and the run that now covers it.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
      - .ci/run from a clean clone with an empty HOME
-     - passing, 17.9 minutes on 8 cores beside two gate-level runs and 49.7 minutes under taskset -c 0,1 beside make pnr
+     - passing. 48.3 minutes on 8 cores beside the fabric side's layout on seven cores, over the half hour (known issues). The 2-core run, 49.7 minutes under taskset -c 0,1 beside make pnr, is release 1.0's and has not been repeated on this tree
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
      - Each enable's condition is worked out a cycle ahead and held in flops, and the checker compares the flops with the old combinational result in every cycle.
      - unit-backend, make tb-enc, make synth-units
-     - passing with the checker on, back end +286.0 ps at the slow corner
+     - passing with the checker on. make synth-enc_back keeps +99.6 ps at the slow corner, from dp_push into the data packet count, under the 250 ps margin (known issues)
    * - C9
      - A top-level test passed when no hart was ever traced, because the ingress log then said that no group was traced and the model expected empty streams. Two reset bridge mutants survived every earlier test this way.
      - high
@@ -336,7 +338,7 @@ with the change and the run that now covers it.
      - medium
      - The byte count of a pass is summed as a short tree of terms that each depend on few pass bits, with the map bytes from a table by map count, instead of adding the candidate lengths.
      - make synth-encoder, unit-former, unit-backend and every encoder test of the CI list
-     - met (+262.2 ps, the worst path now the former's beat step) and passing
+     - met (+256.7 ps in make synth-encoder, on the tree before the held filter configuration and not run on this tree) and passing
 
 Review of the layout constraints and FIFO write power
 -----------------------------------------------------
@@ -362,19 +364,19 @@ netlist, layout or log of these runs is committed.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
      - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
-     - met, each unit routed with no DRC violation in a run of its own. No hold buffer in either encoder unit. Front end setup +152.8 ps (WC) and hold +20.4 ps (BC), back end +41.5 ps and +32.0 ps
+     - met in release 1.0's make pnr, each unit routed with no DRC violation in a run of its own. No hold buffer in either encoder unit. Front end setup +152.8 ps (WC) and hold +20.4 ps (BC), back end +41.5 ps and +32.0 ps. Sign-off, section Runs on the present tree, gives this tree's layouts
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high
      - Every port delay of a layout unit uses the same flop-level reference, the retire, stall, timebase and reset ports and the fabric's ports included.
      - make pnr-enc_front
-     - met, no hold violation after the clock tree and no hold buffer on ``rt_*``
+     - met in release 1.0's make pnr-enc_front, no hold violation after the clock tree and no hold buffer on ``rt_*``. Sign-off, section Runs on the present tree, gives this tree's layouts
    * - R25
      - One latency figure for every unit and corner fails. Front-end insertion with the earlier SDC is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
      - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
-     - met. Routed insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) in the front end, 300 to 358 ps and 178 to 223 ps in the back end, 144 to 167 ps and 80 to 98 ps in the fabric's clk_core, whose FIFO write valid keeps setup
+     - met in release 1.0's layouts. Routed insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) in the front end, 300 to 358 ps and 178 to 223 ps in the back end, 144 to 167 ps and 80 to 98 ps in the fabric's clk_core, whose FIFO write valid keeps setup. Sign-off, section Runs on the present tree, gives this tree's layouts
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
      - medium
@@ -399,7 +401,8 @@ the top and bottom edges with the pins clear of them, and the other
 keeps the macro columns and lets the back end route up to M6. Cases were
 worked through both against the flow scripts, the platform's LEF and
 track definitions and copies of the runs' databases. Both signed off,
-and the edge-row floorplan is kept.
+and the edge-row floorplan is kept. These runs were made on the tree
+before the data trace.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +462,7 @@ which netlists count as routed was read against the layout targets.
      - high
      - The build compiles a copy of the sequential models with a 10 ps clock-to-output delay on every flop and latch, and the clock gates and combinational cells keep zero delay, so each edge settles through every tree before a flop output moves.
      - make gls on the routed netlists, and two faults planted on copies of the routed back end outside the make targets (a D pin on another bit's net, a clock pin tied low)
-     - met. gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay
+     - met on release 1.0's routed netlists, where gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay. The routed runs of this tree have not been made
    * - R33
      - A layout's stamp reads finished when the flow ends, before its sign-off check runs, so a netlist whose check failed counted as routed in the gate-level runs.
      - medium
