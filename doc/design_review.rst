@@ -62,8 +62,8 @@ First review
      - A core reset in mid-segment cut a sync, and the restart could only be marked at the hart's first frame of the segment.
      - high
      - A restart is an entry-point frame whose sync has reason restart, and the decoder drops a partial packet at an entry point.
-     - reset_core, reset_fabric, reset_fabric_trace, reset_core_first_access (reset_fabric also makes an APB access while the fabric domain leaves reset)
-     - passing in CI
+     - reset_core, reset_fabric, reset_fabric_trace, reset_core_first_access, reset_fabric_restart (reset_fabric also makes an APB access while the fabric domain leaves reset)
+     - passing in CI. The cores are held from a few cycles before each reset, except in reset_fabric_restart, whose hart traces nothing before it (known issues)
    * - R7
      - FLUSH with the core domain in reset waited forever for an acknowledge.
      - high
@@ -119,7 +119,7 @@ Second review
      - high
      - Only aligned syncs clear the packet counter. Trap and context syncs still clear the stack, the cache and the reference.
      - trap_storm_entry
-     - passing in CI, at most one sync period of frames between entry points
+     - passing in CI. The check allows (SYNC_PER + 60) x 33 / 16 + 2 frames between entry points, nearly two sync periods (known issues)
    * - S2
      - The FLUSH, poll IDLE, read WPTR sequence of a debugger either redirected the drain to the other sink, was refused, or never reached IDLE because the harts kept running.
      - high
@@ -494,7 +494,7 @@ interval that held items.
      - high
      - While the data mode is on, every barrier is counted in the data queue (in the item entries, or one count entry for a group with barriers and no item). The compressor writes one token a barrier, and the former writes barrier k only after token k and takes nothing past token k before writing it.
      - dt_overflow and dt_cmp_range at the top level, the barrier-only and late-token cases of unit-former, and formal-former, which includes empty intervals
-     - met. dt_overflow and dt_cmp_range match the model byte for byte and decode every hart, unit-former passes, and formal-former proves the take rule unbounded and the stream intervals to depth 10
+     - met. dt_overflow and dt_cmp_range match the model byte for byte and decode every hart, unit-former passes, and formal-former proves the take rule unbounded and the stream intervals to depth 10. dt_overflow does not require a recovery group that holds a traced load (known issues)
    * - R35
      - Close markers as entries of their own let one group need more entries than its four banks take in a cycle. Three loads, an ecall's trap record and a handler store make five, and up to eight with four barriers. The depth and the stall threshold counted four a group, and the periodic sync, placed after admission, wrote its close with no credit.
      - high
@@ -512,7 +512,7 @@ interval that held items.
      - high
      - The former takes data packets whenever it has room, with or without a main entry, and the back end's idle falls on a data-queue write and stays low while the data unit holds anything.
      - dt_flush_loop (a loop closed by a direct jump with a load in it, then FLUSH and IDLE), the data-only stream of unit-former and the FIFO store assertion
-     - met. In dt_flush_loop IDLE rises after FLUSH, every hart's stream equals the model and decodes against the commit log, and the FIFO store assertion holds
+     - met. In dt_flush_loop IDLE rises after FLUSH, every hart's stream equals the model and decodes against the commit log, and the FIFO store assertion holds. Where the stop lands is not checked, and the top-level stream is never data-only, so only unit-former covers a data-only stream (known issues)
    * - R38
      - Data packets did not count toward SYNC_PER. A pointer chase closed by a conditional branch, with BMAP 32 and SYNC_PER 4,096, sends a 4-byte DADDR an iteration and one MAP every 32 iterations, so an entry point came only every 512 KB and a 64 KB buffer usually held none for that hart.
      - medium
@@ -548,7 +548,7 @@ fabric cycle. The project's documents give the banked design, and 16
      - A drop starts with the stream at an odd word count, so the first word of a frame waits in the FIFO for a second word that the dropped groups never bring. The frame is never read, ``fifo_free`` stays at 127, and with OVF_SPACE 128 the drop never ends, so the overflow marker, and the FLUSH or disable behind it, never come.
      - high
      - The encoder counts an OVF_SPACE of 128 as 127 (interface specification, Overflow and stall).
-     - ovf_space_half_frame (two harts overflowing at OVF_SPACE 128, dozens of drops from an odd word count) and unit-regs
+     - ovf_space_half_frame (two harts overflowing at OVF_SPACE 128, at least one drop from an odd word count) and unit-regs
      - met. Both pass. Without the mend, ovf_space_half_frame ends with FLUSH still pending and a hart dropping to its last group
    * - R40
      - The plan left open whether a turn waits for its hart. A turn that waits would hold the funnel for 16 frame times for a filtered hart of weight 15 while the other harts overflow.
