@@ -13,3 +13,10 @@ export CORE_UTILIZATION = 30
 export SBT_MACRO_ROW_START = 0.25
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pins.tcl
+
+# HOLD REPAIR
+# The branch queue's push flops take their data straight from boundary
+# inputs and see their clock up to 13 ps after the reference pin, and
+# routing took up to 7.5 ps of hold slack there after repair to 0, so hold
+# is repaired to 20 ps before routing.
+export HOLD_SLACK_MARGIN = 20
