@@ -94,13 +94,49 @@ setup +194.1 ps (WC) and +368.5 ps (BC) in clk_core and +483.2 ps and
 +447.0 ps in clk_fabric, hold +58.3 ps (WC) and +7.0 ps (BC) in clk_core
 and +55.0 ps and +17.9 ps in clk_fabric, with 1,128 hold buffers.
 
-``make pnr-enc_back`` ran three times on the present tree without
-finishing. The first stopped in the detailed router's first pass to free
-the machine, after +1.59 ps (WC) setup after global routing with 1,700
-hold buffers and 54,457 cells. The second was ended by the out-of-memory
-killer at 70% of that pass, when the router held 22.5 GB beside a test
-build. The third was stopped in placement to give the machine to the
-fabric side's second layout. The front end was not laid out.
+The encoder units were laid out with ``JOBS=8`` and jemalloc preloaded
+(Makefile, section Synthesis and layout). Under glibc's allocator the
+back end's detailed router had been ended by the out-of-memory killer
+twice, at 22.5 GB in its first pass beside a test build and at 24.4 GB
+in its second pass alone. With jemalloc it peaked at 22,873 MiB and
+returned to about 4 GB between batches of workers. The units' flow steps
+overlapped, with one detailed router at a time, so a unit's run time
+below includes the time its router waited for another's.
+
+The first ``make pnr-enc_back`` routed the back end with every net
+routed and no router DRC violation, with 1,703 hold buffers and hold
+repaired to 0 before routing. Setup held at both corners, +28.3 ps (WC)
+and +265.4 ps (BC), and recovery and removal kept at least +9.8 ps. Hold
+failed by 7.5 ps (WC) and 4.5 ps (BC). Every failing endpoint is a push
+data flop of the branch queue, fed from a boundary input through an input
+buffer alone, whose clock arrives up to 13 ps after the reference pin.
+The unit has 60,941 cells and 16 macros at 31.7% utilization, and its
+flops see 312 to 380 ps (WC) and 188 to 236 ps (BC) of clock insertion.
+
+The first ``make pnr-enc_front`` routed the front end with every net
+routed and no router DRC violation, with 53 hold buffers and hold
+repaired to 0 before routing. Setup held at +34.5 ps (WC) and +344.6 ps
+(BC), recovery and removal kept at least +47.9 ps, and the overflow count
+port kept 239.7 ps (WC) and 328.5 ps (BC) of its gray-bus bound. Hold
+failed by 2.4 ps (WC) and 1.0 ps (BC), on timebase flops fed from the
+``time_count`` boundary inputs. The unit has 49,604 cells at 37.8%
+utilization, and its flops see 272 to 316 ps (WC) and 164 to 194 ps (BC)
+of clock insertion.
+
+Both block configs repair hold to 20 ps before routing, as the fabric
+side's does.
+
+The second ``make pnr-enc_back``, with that repair, signed off: every net
+routed, no router DRC violation, setup +37.5 ps (WC) and +275.4 ps (BC)
+and hold +20.4 ps (WC) and +14.4 ps (BC) in clk_core, recovery and
+removal at least +34.4 ps, with 2,842 hold buffers. It has 62,082 cells
+and 16 macros at 32.0% utilization (11,344 um2), and its flops see 310
+to 375 ps (WC) and 187 to 232 ps (BC) of clock insertion, with the
+reference pin at 340.9 to 363.5 ps and 206.9 to 220.7 ps. Detailed
+routing reached no violation in its sixth pass (20,808 violations after
+the first). The flow steps took 1 h 13 min with a peak of 22,890 MiB.
+
+@@FRONT_SECOND@@
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
