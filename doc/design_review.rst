@@ -241,7 +241,7 @@ flow files and the stock flow.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
      - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
-     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder. The routed runs of this tree have not been made
+     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
@@ -296,7 +296,7 @@ with the change and the run that now covers it.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39, gls-fabric-axi)
-     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), streams equal to the model and reset flops known, with SLVERR on burst 8 giving ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists, with SLVERR giving STATUS 0x9. The routed runs of this tree have not been made
+     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), streams equal to the model and reset flops known, with SLVERR on burst 8 giving ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists, with SLVERR giving STATUS 0x9. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
@@ -364,7 +364,7 @@ netlist, layout or log of these runs is committed.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
      - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
-     - met in release 1.0's make pnr, each unit routed with no DRC violation in a run of its own. No hold buffer in either encoder unit. Front end setup +152.8 ps (WC) and hold +20.4 ps (BC), back end +41.5 ps and +32.0 ps. Sign-off, section Runs on the present tree, gives this tree's layouts
+     - met. On this tree each unit routed with no DRC violation in a run of its own, front end setup +47.1 ps (WC) and hold +7.1 ps (BC), back end +37.5 ps and +14.4 ps, with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high
@@ -376,7 +376,7 @@ netlist, layout or log of these runs is committed.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
      - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
-     - met in release 1.0's layouts. Routed insertion 255 to 298 ps (WC) and 152 to 182 ps (BC) in the front end, 300 to 358 ps and 178 to 223 ps in the back end, 144 to 167 ps and 80 to 98 ps in the fabric's clk_core, whose FIFO write valid keeps setup. Sign-off, section Runs on the present tree, gives this tree's layouts
+     - met. On this tree the routed insertion is 271 to 316 ps (WC) and 163 to 193 ps (BC) in the front end and 310 to 375 ps (WC) and 187 to 232 ps (BC) in the back end, and the fabric's clk_core flops saw 161 to 195 ps and 94 to 120 ps in its first layout, whose FIFO write valid kept setup. Release 1.0's layouts met it too
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
      - medium
@@ -462,7 +462,7 @@ which netlists count as routed was read against the layout targets.
      - high
      - The build compiles a copy of the sequential models with a 10 ps clock-to-output delay on every flop and latch, and the clock gates and combinational cells keep zero delay, so each edge settles through every tree before a flop output moves.
      - make gls on the routed netlists, and two faults planted on copies of the routed back end outside the make targets (a D pin on another bit's net, a clock pin tied low)
-     - met on release 1.0's routed netlists, where gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay. The routed runs of this tree have not been made
+     - met on release 1.0's routed netlists, where gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
    * - R33
      - A layout's stamp reads finished when the flow ends, before its sign-off check runs, so a netlist whose check failed counted as routed in the gate-level runs.
      - medium

@@ -66,7 +66,9 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` has not passed on the present tree.
+``make pnr`` has not passed on the present tree as one run. Each of its
+units signed off in a run of its own below, the fabric side's in another
+build folder than the encoder units'.
 
 The first ``make pnr-fabric`` (``JOBS=7``) laid out the fabric side in
 1 h 16 min with a peak of 21,271 MiB in the detailed router. Every net was
@@ -136,7 +138,20 @@ reference pin at 340.9 to 363.5 ps and 206.9 to 220.7 ps. Detailed
 routing reached no violation in its sixth pass (20,808 violations after
 the first). The flow steps took 1 h 13 min with a peak of 22,890 MiB.
 
-@@FRONT_SECOND@@
+The second ``make pnr-enc_front``, with that repair, signed off: every net
+routed, no router DRC violation, setup +47.1 ps (WC) and +344.8 ps (BC)
+and hold +0.2 ps (WC) and +7.1 ps (BC) in clk_core, recovery and
+removal at least +50.0 ps, with 149 hold buffers. The overflow count
+port keeps 239.6 ps (WC) and 328.6 ps (BC) of its gray-bus bound.
+It has 49,700 cells at 37.9% utilization (8,678 um2), and its flops
+see 271 to 316 ps (WC) and 163 to 193 ps (BC) of clock insertion,
+with the reference pin at 277.0 to 292.2 ps and 168.2 to 177.7 ps.
+Detailed routing reached no violation in pass 8 (15,430 violations
+after the first). The flow steps took 1:14:35 with a peak of 18,811 MiB.
+
+A third ``make pnr-fabric`` of the fabric side's signed-off sources was
+stopped in its detailed router to give the machine to the encoder units,
+so the build folder of the encoder units holds no routed fabric netlist.
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
@@ -465,8 +480,17 @@ the fabric buffer run (3,000 groups a hart, 2,634 s) and the AXI run
 (2,000 groups a hart, SLVERR on burst 8, ERR_ADDR 0x8_0000_0800, 859 s).
 Every changed byte was found, and the reset checks found none of the
 encoder's 1,201 and the fabric's 5,298 reset flops unknown. The data unit
-ran as idle RTL, outside the reset check. The routed runs of this tree
-have not been made.
+ran as idle RTL, outside the reset check.
+
+On the routed netlists of this tree's ``make pnr-enc_front`` and ``make
+pnr-enc_back``, ``make -j2 gls-encoder-sv48 gls-encoder-sv39`` passed in
+4 min, with both result lines naming the two units routed and the data
+unit as RTL. The sv48 replay (3,000 groups) gave 1,104 bytes equal to the
+model in 241 s of simulation, and the sv39 stall run (1,220 groups, stall
+raised 5 times, 396 groups deferred, no drop) 1,680 bytes in 153 s. Every
+changed byte was found, and none of the 1,201 reset flops was unknown
+before the first clock edge or at the release. The fabric runs have not
+been made on a routed fabric netlist of this tree.
 
 On the routed netlists of release 1.0's ``make pnr`` build folder, the
 four runs of ``make gls`` passed, run as ``make -j2 gls-encoder-sv48
