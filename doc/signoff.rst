@@ -97,7 +97,7 @@ setup +194.1 ps (WC) and +368.5 ps (BC) in clk_core and +483.2 ps and
 and +55.0 ps and +17.9 ps in clk_fabric, with 1,128 hold buffers.
 
 The encoder units were laid out with ``JOBS=8`` and jemalloc preloaded,
-as every flow target of the make targets does where the system has it. Under glibc's allocator the
+as the synthesis and layout targets do where the system has it. Under glibc's allocator the
 back end's detailed router had been ended by the out-of-memory killer
 twice, at 22.5 GB in its first pass beside a test build and at 24.4 GB
 in its second pass alone. With jemalloc it peaked at 22,873 MiB and
