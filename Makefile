@@ -364,7 +364,8 @@ FORCE:
 # end's router passed 24 GiB in its second pass, so the flow runs with
 # jemalloc preloaded where the system has it, which returns the pages
 # between batches.
-FLOW_MALLOC ?= $(shell /sbin/ldconfig -p 2>/dev/null | awk '/libjemalloc\.so\.2 / { print $$NF; exit }')
+LDCONFIG ?= ldconfig
+FLOW_MALLOC ?= $(shell $(LDCONFIG) -p 2>/dev/null | awk '/libjemalloc\.so\.2 / { print $$NF; exit }')
 FLOW_MAKE_WITH = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(JOBS)
 FLOW_MAKE = $(call FLOW_MAKE_WITH,syn/config.mk)

@@ -235,7 +235,7 @@ def unit_row(unit, work, unmet):
         row["macros"] = str(int(read_json(path, key + "count__macros")))
         row["area um2"] = f"{read_json(path, key + 'area'):.0f}"
         row["util %"] = f"{100 * read_json(path, key + 'utilization'):.1f}"
-    row["run time"], row["peak MB"] = step_times(logs, unmet)
+    row["run time"], row["peak MiB"] = step_times(logs, unmet)
 
     try:
         with open(os.path.join(results, "pnr_hash.txt")) as handle:
@@ -260,7 +260,7 @@ def main():
 
     columns = ["unit", "stage", "setup WC", "setup BC", "hold WC", "hold BC", "recovery", "removal", "DRC",
                "cells", "macros", "area um2", "util %", "insertion WC", "insertion BC", "hold buffers",
-               "run time", "peak MB", "hash"]
+               "run time", "peak MiB", "hash"]
     rows, notes = [], []
     for unit in args.units:
         unmet = []

@@ -5,8 +5,9 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 
 # NETLISTS AND CELLS
-# The netlists default to those of make synth-encoder_flat, make
-# synth-enc_front, make synth-enc_back and make synth-fabric. The
+# Each run takes the routed netlist of a unit when this build folder has
+# one, and otherwise that of make synth-encoder_flat, make
+# synth-enc_front, make synth-enc_back or make synth-fabric. The
 # platform's cell models run in Icarus with only the flop delay below
 # added, since Icarus drives the delayed nets of their timing checks as
 # copies of the pins. dff.v and empty.v of the same folder are stand-ins
