@@ -97,9 +97,9 @@ First review
    * - R12
      - A 64x64 FIFO is exactly 4,096 bits and would become flops, and the two-hart build was past the whole-block layout limit.
      - medium
-     - One 128x64 register-file macro per hart, and layout unit by unit from one config.
+     - Register-file macros for every FIFO (two 64x64 a hart, banked by word parity), and layout unit by unit from one config.
      - make synth-fabric, make synth, make pnr
-     - met for the FIFO, which is two 64x64 register-file macros a hart (section Review of the banked FIFO). make synth gives 1,189,719 instances at full size, on the tree before the held filter configuration and not run on this tree. Release 1.0's make pnr routed and signed off all three units in one build folder. make pnr has not run whole on this tree (known issues)
+     - met for the FIFO, which is two 64x64 register-file macros a hart (section Review of the banked FIFO). make synth gives 1,189,719 instances at full size, on the tree before the held filter configuration and not run on this tree. This tree's make pnr routed and signed off all three units in one build folder, as release 1.0's did
 
 Second review
 -------------
@@ -364,7 +364,7 @@ netlist, layout or log of these runs is committed.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
      - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
-     - met. On this tree each unit routed with no DRC violation in a run of its own, front end setup +47.1 ps (WC) and hold +7.1 ps (BC), back end +37.5 ps and +14.4 ps, with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
+     - met. This tree's make pnr routed every unit in one build folder with no DRC violation, front end setup +47.1 ps (WC) and hold +0.2 ps (WC), back end +37.5 ps (WC) and +14.4 ps (BC), with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high

@@ -66,92 +66,69 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` has not passed on the present tree as one run. Each of its
-units signed off in a run of its own below, the fabric side's in another
-build folder than the encoder units'.
+The present tree passed ``make pnr`` in one build folder of a clean
+clone, with every unit laid out from the start. We started ``make
+pnr-enc_front``, ``make pnr-enc_back`` and ``make pnr-fabric`` side by
+side (``JOBS=8``, jemalloc preloaded), because only one detailed router
+fits in the machine's memory at a time. A script outside the make targets
+stopped every router but one and every later step of another unit while
+a router ran, so a unit's run time includes the time it waited. The three
+were through in 1 h 32 min. ``make pnr`` then ran in the same folder,
+found each unit's finished run of the tree's hash, made the blocks'
+abstracts and passed every unit's sign-off check in 5 min. The machine's
+memory, sampled every 30 s outside the make targets, peaked at 22,894 MiB,
+in the back end's detailed router. Each unit gave exactly the slacks and
+hold buffers of its earlier signed-off run of the same sources, and the
+encoder units also the cells and insertion, which the fabric side's
+earlier run did not keep, although each detailed router started from a
+different count of violations.
 
-The first ``make pnr-fabric`` (``JOBS=7``) laid out the fabric side in
-1 h 16 min with a peak of 21,271 MiB in the detailed router. Every net was
-routed with no router DRC violation, and setup held at both corners: in
-clk_core +189.4 ps (WC) and +367.1 ps (BC), in clk_fabric +475.2 ps and
-+440.4 ps. Recovery and removal kept at least +26.6 ps. Hold failed at the
-fast corner, with 802 hold buffers in place and hold repaired to 0 before
-routing.
+``make pnr-enc_front`` routed the front end with every net routed and no
+router DRC violation. It keeps setup +47.1 ps (WC) and +344.8 ps (BC)
+and hold +0.2 ps (WC) and +7.1 ps (BC) in clk_core, recovery +230.0 ps
+and removal +50.0 ps, and its overflow count port keeps 239.6 ps (WC)
+and 328.6 ps (BC) of its gray-bus bound. It has 149 hold buffers and
+49,700 cells at 37.9% utilization (8,678 um2). Its flops see 271 to 316
+ps (WC) and 163 to 193 ps (BC) of clock insertion, with the reference
+pin at 277.0 to 292.2 ps and 168.2 to 177.7 ps. Detailed routing reached
+no violation in pass 8, from 11,656 violations after the first.
 
-- In clk_core the worst was -7.3 ps, on the write data of a FIFO register
-  file. The data comes from a boundary input through the write gate
-  alone, and a boundary input's minimum delay is 0.
-- In clk_fabric the worst was -4.8 ps, on a register file's read enable.
-  The register files' clock pins see about 100 ps more insertion than the
-  flops at the fast corner (319 ps against 191 to 225 ps).
+``make pnr-enc_back`` routed the back end with every net routed and no
+router DRC violation. It keeps setup +37.5 ps (WC) and +275.4 ps (BC)
+and hold +20.4 ps (WC) and +14.4 ps (BC) in clk_core, recovery +141.7 ps
+and removal +34.4 ps. It has 2,842 hold buffers and 62,082 cells and 16
+macros at 32.0% utilization (11,344 um2). Its flops see 310 to 375 ps
+(WC) and 187 to 232 ps (BC) of clock insertion, with the reference pin
+at 340.9 to 363.5 ps and 206.9 to 220.7 ps. Detailed routing reached no
+violation in pass 6, from 16,546 violations after the first. Its router
+peaked at 22,873 MiB.
 
-The flops saw 161 to 195 ps (WC) and 94 to 120 ps (BC) of clk_core
-insertion and 326 to 376 ps and 191 to 225 ps of clk_fabric insertion.
-Every gray bus kept at least 338.6 ps of its bound. The config repairs
-the fabric side's hold to 20 ps before routing.
+``make pnr-fabric`` routed the fabric side with every net routed and no
+router DRC violation. It keeps setup +194.1 ps (WC) and +368.5 ps (BC)
+and hold +58.3 ps (WC) and +7.0 ps (BC) in clk_core, and setup +483.2 ps
+and +447.0 ps and hold +55.0 ps and +17.9 ps in clk_fabric. Recovery
+keeps at least +995.9 ps and removal +26.6 ps, and every gray bus keeps
+at least 340.3 ps of its bound (the timestamp at WC). It has 1,128 hold
+buffers and 50,664 cells and 8 macros at 31.5% utilization (13,094 um2).
+Its clk_core flops see 161 to 195 ps (WC) and 94 to 121 ps (BC) of
+insertion, and its clk_fabric flops 326 to 376 ps and 193 to 225 ps.
+Detailed routing reached no violation in pass 5, from 7,202 violations
+after the first.
 
-The second ``make pnr-fabric``, with that repair, signed off in 1 h 42
-min with a peak of 21,330 MiB: every net routed, no router DRC violation,
-setup +194.1 ps (WC) and +368.5 ps (BC) in clk_core and +483.2 ps and
-+447.0 ps in clk_fabric, hold +58.3 ps (WC) and +7.0 ps (BC) in clk_core
-and +55.0 ps and +17.9 ps in clk_fabric, with 1,128 hold buffers.
+Each unit's config repairs hold to 20 ps before routing. With repair to
+0, the first layouts of this tree lost a few picoseconds of hold in
+routing: the fabric side 7.3 ps in clk_core at a FIFO register file's
+write data and 4.8 ps in clk_fabric at a register file's read enable,
+both at BC, the back end 7.5 ps (WC) at push data flops of the branch
+queue and the front end 2.4 ps (WC) at timebase flops. Each of those pins
+is fed from a boundary input through a buffer or gate alone, or sits on a
+register file whose clock pin sees about 100 ps more insertion than the
+flops.
 
-The encoder units were laid out with ``JOBS=8`` and jemalloc preloaded,
-as the synthesis and layout targets do where the system has it. Under glibc's allocator the
-back end's detailed router had been ended by the out-of-memory killer
-twice, at 22.5 GB in its first pass beside a test build and at 24.4 GB
-in its second pass alone. With jemalloc it peaked at 22,873 MiB and
-returned to about 4 GB between batches of workers. The units' flow steps
-overlapped, with one detailed router at a time, so a unit's run time
-below includes the time its router waited for another's.
-
-The first ``make pnr-enc_back`` routed the back end with every net
-routed and no router DRC violation, with 1,703 hold buffers and hold
-repaired to 0 before routing. Setup held at both corners, +28.3 ps (WC)
-and +265.4 ps (BC), and recovery and removal kept at least +9.8 ps. Hold
-failed by 7.5 ps (WC) and 4.5 ps (BC). Every failing endpoint is a push
-data flop of the branch queue, fed from a boundary input through an input
-buffer alone, whose clock arrives up to 13 ps after the reference pin.
-The unit has 60,941 cells and 16 macros at 31.7% utilization, and its
-flops see 312 to 380 ps (WC) and 188 to 236 ps (BC) of clock insertion.
-
-The first ``make pnr-enc_front`` routed the front end with every net
-routed and no router DRC violation, with 53 hold buffers and hold
-repaired to 0 before routing. Setup held at +34.5 ps (WC) and +344.6 ps
-(BC), recovery and removal kept at least +47.9 ps, and the overflow count
-port kept 239.7 ps (WC) and 328.5 ps (BC) of its gray-bus bound. Hold
-failed by 2.4 ps (WC) and 1.0 ps (BC), on timebase flops fed from the
-``time_count`` boundary inputs. The unit has 49,604 cells at 37.8%
-utilization, and its flops see 272 to 316 ps (WC) and 164 to 194 ps (BC)
-of clock insertion.
-
-Both block configs repair hold to 20 ps before routing, as the fabric
-side's does.
-
-The second ``make pnr-enc_back``, with that repair, signed off: every net
-routed, no router DRC violation, setup +37.5 ps (WC) and +275.4 ps (BC)
-and hold +20.4 ps (WC) and +14.4 ps (BC) in clk_core, recovery and
-removal at least +34.4 ps, with 2,842 hold buffers. It has 62,082 cells
-and 16 macros at 32.0% utilization (11,344 um2), and its flops see 310
-to 375 ps (WC) and 187 to 232 ps (BC) of clock insertion, with the
-reference pin at 340.9 to 363.5 ps and 206.9 to 220.7 ps. Detailed
-routing reached no violation in its sixth pass (20,808 violations after
-the first). The flow steps took 1 h 13 min with a peak of 22,890 MiB.
-
-The second ``make pnr-enc_front``, with that repair, signed off: every net
-routed, no router DRC violation, setup +47.1 ps (WC) and +344.8 ps (BC)
-and hold +0.2 ps (WC) and +7.1 ps (BC) in clk_core, recovery and
-removal at least +50.0 ps, with 149 hold buffers. The overflow count
-port keeps 239.6 ps (WC) and 328.6 ps (BC) of its gray-bus bound.
-It has 49,700 cells at 37.9% utilization (8,678 um2), and its flops
-see 271 to 316 ps (WC) and 163 to 193 ps (BC) of clock insertion,
-with the reference pin at 277.0 to 292.2 ps and 168.2 to 177.7 ps.
-Detailed routing reached no violation in pass 8 (15,430 violations
-after the first). The flow steps took 1:14:35 with a peak of 18,811 MiB.
-
-A third ``make pnr-fabric`` of the fabric side's signed-off sources was
-stopped in its detailed router to give the machine to the encoder units,
-so the build folder of the encoder units holds no routed fabric netlist.
+Every layout runs with jemalloc preloaded where the system has it. Under
+glibc's allocator the back end's detailed router had been ended by the
+out-of-memory killer at 24.4 GB in its second pass. With jemalloc it
+returns to about 4 GB between batches of workers.
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
@@ -521,6 +498,55 @@ every changed byte found. These were run as the single targets, not as one
 ``make gls``. ``make gls`` needs the flattened encoder netlist of ``make
 synth-encoder_flat`` and the unit syntheses where a unit has no routed
 netlist, and says so when they are missing.
+
+Tests of the mends
+------------------
+
+Each test added for a fault of the filter's configuration or of the FIFO
+was run on a copy of the present tree in which only the mend's RTL was
+taken back, outside the make targets, and on the present tree with
+``make test TEST=name SEED=n`` or ``make unit-frontend``. The filter copy
+takes back ``sbt_filter.v`` and ``sbt_frontend.v``, so the filter loads
+its VA at the ingress's enable edge and reads the comparator registers
+live. The FIFO copy takes back the single 128x64 register file a hart,
+with the FIFO checker that goes with it. Every test fails on its copy and
+passes on the present tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - test
+     - first failure without the mend
+     - present tree
+   * - cmp_first_groups, seed 301
+     - hart 0, no trigger pulse in cycle 1149 for the group of cycle 1145
+       (six of the eight harts fail)
+     - pass
+   * - reset_fabric_restart, seed 302
+     - hart 0, first SYNC header 0x15 (reason enable) where the model
+       expects 0x55 (restart)
+     - pass
+   * - enc_cfg_hold_empty, seed 302
+     - 6 words written while the include range was empty, and the second
+       session opens with 0x15
+     - pass
+   * - enc_cfg_hold, seeds 301 and 308
+     - a trigger pulse missing (301), a PMAP of 0x012c where the model
+       has 0x0202 (308)
+     - pass
+   * - unit-frontend
+     - 4 of 31 cases fail: the comparator at the new VA from the first
+       judged group, the comparators held while the registers clear (lead
+       0 and 12), and the comparator sampled again after a core reset
+     - 31 pass
+   * - funnel_weights, seed 303
+     - every hart off its share by more than 2 points: 20, 20 and 10% a
+       hart for 61.5, 15.4 and 3.85%
+     - pass
+   * - funnel_weights_two, seed 304
+     - 50% and 50% for 80% and 20%
+     - pass
 
 Coverage, proofs and mutants
 ----------------------------
