@@ -212,6 +212,8 @@ dt_stride_sync_SET := sync_per=16 bmap=16 jtc=8 ras=8 data_mode=3 data_table=16 
 dt_overflow_PROGS := $(MEASURED)
 dt_overflow_SET := bmap=32 jtc=4 $(DATA_MIX) 7.data_mode=1 max_records=30000
 dt_stall_trap_SET := stall_en=1 stall_limit=200 bmap=8 $(DATA_MIX) 7.data_mode=1
+# STALL_LIMIT at its largest value, so the stall never gives up
+dt_stall_trap_strict_SET := $(dt_stall_trap_SET) stall_limit=65535
 # An include range around a function called twice, table 0 on even harts and
 # 16 on odd ones
 dt_cmp_range_PROGS := data_walk
@@ -235,6 +237,11 @@ dt_reset_fabric_SET := $(DATA_MIX) 7.data_mode=2
 # that many records wrap the buffer past the entry points of long periods.
 dt_cfg_random_PROGS := $(cfg_random_PROGS)
 dt_cfg_random_SET := cfg_random=1 data_random=1 max_records=3200
+# Harts 0 and 1 alone, each in a block that jumps to itself. Neither BMAP 1
+# nor BMAP 32 sends a MAP there, because the block has no branch, and
+# SYNC_PER 65536 lies above the loads of the whole run.
+dt_data_only_flush_SET := sync_per=65536 0.bmap=1 0.jtc=0 0.ras=0 0.data_mode=1 0.data_table=0 \
+  1.data_mode=3 1.data_table=16
 
 # Comparators and filters in the first groups after an enable, at VA 39 on
 # harts 0 to 3 and VA 48 on harts 4 to 7. Addresses are written with other

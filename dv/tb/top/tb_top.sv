@@ -3170,12 +3170,15 @@ module tb_top;
     end
   endfunction
 
-  task automatic test_data_stall();
+  localparam logic [31:0] STALL_TRAP_WINDOW = 32'h0040_0000;  // every stream of the stall test
+
+  task automatic test_data_stall(bit system_memory = 1'b0);
     longint unsigned stalled = 0;
     stall_limit_check = 1'b1;
     for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = rng.between(0, 10);
+    if (system_memory) sink_size = STALL_TRAP_WINDOW;
     configure();
-    start_session(1'b1, 8'hff);
+    start_session(1'b1, 8'hff, system_memory);
     for (int h = 0; h < HARTS; h++) plan_trap_loads(cores[h], synth[h], 3000);
     hold_cores(1'b0);
     for (int phase = 0; phase < 6 && !cores_finished(); phase++) begin
@@ -3187,7 +3190,12 @@ module tb_top;
     hold_cores(1'b1);
     core_cycles(20);
     flush_session();
-    read_sink();
+    if (system_memory) begin
+      read_axi_sink();
+      if (sink_error || wrapped) fail("error or wrap in a window meant to hold every stream");
+    end else begin
+      read_sink();
+    end
     add_model_checks(1'b0);
     for (int h = 0; h < HARTS; h++) begin
       note($sformatf(
@@ -3201,6 +3209,85 @@ module tb_top;
     end
     if (stalled == 0) fail("no hart was stalled, so the case was not reached");
     require_around_trap();
+  endtask
+
+  // DATA PACKETS WITH NO MAIN ENTRY
+  // A block that jumps to itself sends no map bit and no target, so only its
+  // loads reach the stream until the STOP. SYNC_PER 65536 and fewer than
+  // 0xFF00 jumps keep every SYNC and JCOUNT out of the run.
+  localparam logic [7:0] DATA_ONLY_HARTS = 8'h03;
+  localparam int DATA_ONLY_GROUPS = 3000;
+  localparam int DATA_ONLY_PACKETS = 500;  // fewest data packets a hart must send
+
+  // The block length changes from group to group at one address, which only a
+  // stream without a program image can do.
+  function automatic void plan_self_jumps(core_model core, synth_stream stream, int groups);
+    record_queue_t group;
+    record_t r;
+    for (int g = 0; g < groups; g++) begin
+      int loads = rng.between(1, 4);
+      group.delete();
+      r = make_record(stream.pc, loads + 1, KIND_JUMP, stream.pc, 1'b0, stream.priv,
+                      stream.context_id);
+      stream.accesses(r, loads);
+      group.push_back(r);
+      core.push_group(group);
+      core.push_idle(rng.between(1, 2));
+    end
+  endfunction
+
+  task automatic test_data_only_flush();
+    int flush_at = rng.between(DATA_ONLY_GROUPS / 3, 2 * DATA_ONLY_GROUPS / 3);
+    configure();
+    start_session(1'b1, DATA_ONLY_HARTS);
+    for (int h = 0; h < HARTS; h++)
+    if (DATA_ONLY_HARTS[h]) plan_self_jumps(cores[h], synth[h], DATA_ONLY_GROUPS);
+    hold_cores(1'b0);
+
+    // Flush in the middle of the run
+    for (int h = 0; h < HARTS; h++) begin
+      if (!DATA_ONLY_HARTS[h]) continue;
+      while (cores[h].groups_driven < 64'(flush_at) && !cores[h].finished())
+        @(posedge clk_core);
+    end
+    for (int h = 0; h < HARTS; h++)
+    if (DATA_ONLY_HARTS[h] && cores[h].finished())
+      fail($sformatf("hart %0d: all %0d groups driven before the FLUSH", h, DATA_ONLY_GROUPS));
+    note($sformatf("FLUSH after %0d groups", flush_at));
+    flush_session();
+
+    hold_cores(1'b1);
+    for (int h = 0; h < HARTS; h++) begin
+      if (!DATA_ONLY_HARTS[h]) continue;
+      note($sformatf("hart %0d: %0d groups driven, %0d admitted", h, cores[h].groups_driven,
+                     admits[h]));
+      cores[h].group_plan.delete();
+      cores[h].records.delete();
+    end
+    read_sink();
+    check_no_overflow();
+    add_model_checks(1'b0);
+    for (int h = 0; h < HARTS; h++)
+    if (DATA_ONLY_HARTS[h])
+      add_check($sformatf("data_only%0d", h), $sformatf(
+                "dv/tb/common/cover_check.py --trace %ssink.bin --hart %0d --data-only %0d",
+                out_dir,
+                h,
+                DATA_ONLY_PACKETS
+                ));
+  endtask
+
+  // STALL THAT NEVER GIVES UP
+  // At the largest STALL_LIMIT every episode ends with the queues back above
+  // their thresholds, so no drop has an excuse. Without drops there are no
+  // overflow SYNCs, and the 64 KB buffer keeps an entry point of few harts,
+  // so the streams go to a system-memory window that holds all of them.
+  task automatic test_data_stall_strict();
+    test_data_stall(1'b1);
+    for (int h = 0; h < HARTS; h++)
+    if (stall_limit_hits[h] != 0)
+      fail($sformatf("hart %0d: stall reached its limit %0d times", h, stall_limit_hits[h]));
+    check_no_overflow();
   endtask
 
   // TRACE AFTER A FABRIC RESET
@@ -3847,12 +3934,14 @@ module tb_top;
         require_drops(test);
       end
       "dt_stall_trap": test_data_stall();
+      "dt_stall_trap_strict": test_data_stall_strict();
       "dt_cmp_range": test_comparators();
       "dt_flush_loop": test_flush_open_map();
       "dt_wrap_chase": test_wrap_decode();
       "dt_reset_core": test_reset_core_first_access();
       "dt_reset_fabric": test_reset_fabric();
       "dt_cfg_random": test_cfg_random();
+      "dt_data_only_flush": test_data_only_flush();
       "cmp_address_actions", "cmp_context_actions", "cmp_trigger_status", "cmp_ranges",
           "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
       test_comparators();
