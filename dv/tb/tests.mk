@@ -224,6 +224,11 @@ dt_flush_loop_SET := bmap=32 data_mode=1 data_table=0 1.data_table=16 2.data_mod
 dt_wrap_chase_PROGS := data_walk
 dt_wrap_chase_SET := va=48 bmap=32 jtc=16 ras=32 sync_per=4096 data_mode=1 data_table=0 \
   7.data_table=16
+# The chase of dt_wrap_chase on harts 0 and 7 alone, whole programs into a
+# 1 MB system-memory window that does not wrap
+dt_periodic_chase_PROGS := data_walk
+dt_periodic_chase_SET := va=48 bmap=32 jtc=16 ras=32 sync_per=4096 0.data_mode=1 0.data_table=0 \
+  7.data_mode=1 7.data_table=16 max_records=1000000
 # With data trace on, 4,000 records a hart keep the buffer from wrapping, so
 # the SYNCs after the reset can be found.
 dt_reset_core_PROGS := $(MEASURED)

@@ -3203,6 +3203,102 @@ module tb_top;
     require_around_trap();
   endtask
 
+  // PERIODIC SYNCS OF THE CHASE
+  // Two harts with equal weights and long bubbles present less than the
+  // AXI sink drains at WREADY 80%, so no group is dropped and the entry
+  // points after the enable SYNC are periodic SYNCs. Data items count
+  // toward SYNC_PER, so the chase reaches a periodic SYNC about every 4,000
+  // of its 20,480 iterations. Counting MAPs alone, it would take about
+  // 130,000.
+  localparam logic [7:0] CHASE_HARTS = 8'h81;
+  localparam logic [31:0] CHASE_WEIGHTS = 32'h3000_0003;  // weight 4 for harts 0 and 7
+  localparam int CHASE_PERIODIC = 2;
+  localparam logic [3:0] REASON_PERIODIC = 4'd3;
+  localparam logic [3:0] REASON_OVERFLOW = 4'd4;
+
+  int periodic_entries[HARTS];
+  int overflow_entries[HARTS];
+
+  // Entry frames by the reason of the SYNC that opens them
+  function automatic void count_entry_reasons();
+    for (int h = 0; h < HARTS; h++) begin
+      periodic_entries[h] = 0;
+      overflow_entries[h] = 0;
+    end
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+        logic [7:0] header = image[base+16*slot];
+        if (!code[3] || header == 8'h00) continue;
+        if (header[7:4] == REASON_PERIODIC) periodic_entries[code[2:0]]++;
+        if (header[7:4] == REASON_OVERFLOW) overflow_entries[code[2:0]]++;
+      end
+    end
+  endfunction
+
+  task automatic test_periodic_chase();
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    funnel_weight = CHASE_WEIGHTS;
+    random_axi_gaps();
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h]) continue;
+      cores[h].bubble_percent = rng.between(60, 70);
+      void'(cores[h].load_retire(retire_path[h], max_records));
+    end
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, CHASE_HARTS, 1'b1);
+    hold_cores(1'b0);
+    fifo_watch = 1'b1;
+    wait_cores_finished(400000);
+    fifo_watch = 1'b0;
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+
+    count_entry_reasons();
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h]) continue;
+      note($sformatf(
+           "hart %0d: %0d groups driven, %0d dropped, FIFO backlog up to %0d words, %0d periodic and %0d overflow entry points",
+           h,
+           cores[h].groups_driven,
+           drops[h],
+           fifo_backlog_high[h],
+           periodic_entries[h],
+           overflow_entries[h]
+           ));
+      if (drops[h] != 0) fail($sformatf("hart %0d: %0d groups dropped", h, drops[h]));
+      if (overflow_entries[h] != 0)
+        fail($sformatf("hart %0d: %0d overflow SYNCs", h, overflow_entries[h]));
+      if (periodic_entries[h] < CHASE_PERIODIC)
+        fail($sformatf(
+             "hart %0d: %0d periodic SYNCs in the sink, the test needs %0d",
+             h,
+             periodic_entries[h],
+             CHASE_PERIODIC
+             ));
+    end
+    add_model_checks(1'b1);
+
+    // The script counts packets between aligned SYNCs. Only at table 0 is
+    // every item a DADDR, so only there does its count equal the packet
+    // counter and its spacing rule hold.
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h] || data_cfg[h][6:2] != 0) continue;
+      add_check($sformatf("periodic%0d", h), $sformatf(
+                "dv/tb/common/cover_check.py --trace %ssink.bin --hart %0d --cfg %s --periodic %0d",
+                out_dir,
+                h,
+                cfg_json[h],
+                CHASE_PERIODIC
+                ));
+    end
+  endtask
+
   // TRACE AFTER A FABRIC RESET
   // Every hart of the session after the reset must reach the sink. The
   // model checks alone pass when no hart is ever enabled, because the
@@ -3850,6 +3946,7 @@ module tb_top;
       "dt_cmp_range": test_comparators();
       "dt_flush_loop": test_flush_open_map();
       "dt_wrap_chase": test_wrap_decode();
+      "dt_periodic_chase": test_periodic_chase();
       "dt_reset_core": test_reset_core_first_access();
       "dt_reset_fabric": test_reset_fabric();
       "dt_cfg_random": test_cfg_random();
