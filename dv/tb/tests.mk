@@ -218,6 +218,12 @@ dt_cmp_range_PROGS := data_walk
 dt_cmp_range_CFG := data_range
 dt_cmp_range_SET := cmp_addr:0=&walk_sum cmp_addr:1=&walk_sum/end data_table=0 1.data_table=16 \
   3.data_table=16 5.data_table=16 7.data_table=16 max_records=12000
+# The same range, with every hart held to a traced load in each of two
+# openings. The second call leaves walk_sum at record 11,403, inside the
+# cut of 12,000.
+dt_cmp_range_twice_PROGS := data_walk
+dt_cmp_range_twice_CFG := data_range
+dt_cmp_range_twice_SET := $(dt_cmp_range_SET)
 dt_flush_loop_PROGS := data_walk
 dt_flush_loop_SET := bmap=32 data_mode=1 data_table=0 1.data_table=16 2.data_mode=3 3.data_table=4
 # BMAP 32 and SYNC_PER 4096, so the pointer chase sends mostly data packets

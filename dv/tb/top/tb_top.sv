@@ -3299,6 +3299,95 @@ module tb_top;
     end
   endtask
 
+  // RANGE OPENINGS
+  // A run of blocks inside include range 0, read at the retire ports and
+  // judged as its groups are decided. An opening counts when every group
+  // from its first block to the block that leaves the range was admitted
+  // and one of its blocks holds a load that the data mode selects. Two of
+  // them put a STOP between items of the same hart.
+  bit count_openings;
+  int openings[HARTS];
+  bit opening_inside[HARTS];
+  bit opening_loaded[HARTS];
+  bit opening_whole[HARTS];
+  logic [11:0] opening_groups[HARTS][$];  // per lane: block, inside, load
+  longint unsigned opening_decided[HARTS];
+  longint unsigned opening_admits[HARTS];
+
+  function automatic void opening_present(int hart);
+    int va = int'(hart_cfg[hart][6:0]);
+    logic [63:0] low = canonical(cmp_addr[hart][0], va);
+    logic [63:0] high = canonical(cmp_addr[hart][1], va);
+    logic [11:0] lanes = '0;
+    for (int lane = 0; lane < lane_count; lane++) begin
+      int index = 4 * hart + lane;
+      logic [63:0] start;
+      if (rt_valid[index] !== 1'b1 || rt_kind[4*index+:4] == 4'(KIND_TRAP)) continue;
+      start = canonical(rt_start[64*index+:64], va);
+      lanes[3*lane] = 1'b1;
+      lanes[3*lane+1] = start >= low && start < high;
+    end
+    for (int lane = 0; lane < lane_count; lane++) begin
+      int index = 4 * hart + lane;
+      int block = int'(mr_block[2*index+:2]);
+      if (mr_valid[index] === 1'b1 && mr_store[index] === 1'b0 && data_cfg[hart][0])
+        lanes[3*block+2] = 1'b1;
+    end
+    opening_groups[hart].push_back(lanes);
+  endfunction
+
+  function automatic void opening_decide(int hart, logic [11:0] lanes, bit admitted);
+    for (int lane = 0; lane < lane_count; lane++) begin
+      logic [2:0] block = lanes[3*lane+:3];
+      if (!block[0]) continue;
+      if (block[1]) begin
+        if (!opening_inside[hart]) begin
+          opening_inside[hart] = 1'b1;
+          opening_loaded[hart] = 1'b0;
+          opening_whole[hart]  = 1'b1;
+        end
+        if (!admitted) opening_whole[hart] = 1'b0;
+        if (admitted && block[2]) opening_loaded[hart] = 1'b1;
+      end else if (opening_inside[hart]) begin
+        if (admitted && opening_whole[hart] && opening_loaded[hart]) openings[hart]++;
+        opening_inside[hart] = 1'b0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk_core) begin
+    for (int h = 0; h < hart_count; h++) begin
+      if (!count_openings || rst_core_n !== 1'b1) begin
+        opening_groups[h].delete();
+        opening_decided[h] = present_groups[h];
+        opening_admits[h]  = admits[h];
+      end else begin
+        if (rt_valid[4*h] === 1'b1) opening_present(h);
+        if (present_groups[h] != opening_decided[h] && opening_groups[h].size() > 0) begin
+          opening_decided[h]++;
+          opening_decide(h, opening_groups[h].pop_front(), admits[h] != opening_admits[h]);
+          opening_admits[h] = admits[h];
+        end
+      end
+    end
+  end
+
+  function automatic void require_openings(int needed);
+    for (int h = 0; h < hart_count; h++) begin
+      if (data_cfg[h][1:0] == 2'd0) continue;
+      if (action_of(h, CTRL_RANGE_LSB) != MODE_INCLUDE)
+        fail($sformatf("hart %0d: range openings are counted for an include range 0 only", h));
+      note($sformatf("hart %0d: %0d range openings with a traced load", h, openings[h]));
+      if (openings[h] < needed)
+        fail($sformatf(
+             "hart %0d: %0d range openings with a traced load, the test needs %0d",
+             h,
+             openings[h],
+             needed
+             ));
+    end
+  endfunction
+
   // TRACE AFTER A FABRIC RESET
   // Every hart of the session after the reset must reach the sink. The
   // model checks alone pass when no hart is ever enabled, because the
@@ -3944,6 +4033,11 @@ module tb_top;
       end
       "dt_stall_trap": test_data_stall();
       "dt_cmp_range": test_comparators();
+      "dt_cmp_range_twice": begin
+        count_openings = 1'b1;
+        test_comparators();
+        require_openings(2);
+      end
       "dt_flush_loop": test_flush_open_map();
       "dt_wrap_chase": test_wrap_decode();
       "dt_periodic_chase": test_periodic_chase();
