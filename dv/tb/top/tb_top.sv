@@ -3290,6 +3290,191 @@ module tb_top;
     check_no_overflow();
   endtask
 
+  // PERIODIC SYNCS OF THE CHASE
+  // Two harts with equal weights and long bubbles present less than the
+  // AXI sink drains at WREADY 80%, so no group is dropped and the entry
+  // points after the enable SYNC are periodic SYNCs. Data items count
+  // toward SYNC_PER, so the chase reaches a periodic SYNC about every 4,000
+  // of its 20,480 iterations. Counting MAPs alone, it would take about
+  // 130,000.
+  localparam logic [7:0] CHASE_HARTS = 8'h81;
+  localparam logic [31:0] CHASE_WEIGHTS = 32'h3000_0003;  // weight 4 for harts 0 and 7
+  localparam int CHASE_PERIODIC = 2;
+  localparam logic [3:0] REASON_PERIODIC = 4'd3;
+  localparam logic [3:0] REASON_OVERFLOW = 4'd4;
+
+  int periodic_entries[HARTS];
+  int overflow_entries[HARTS];
+
+  // Entry frames by the reason of the SYNC that opens them
+  function automatic void count_entry_reasons();
+    for (int h = 0; h < HARTS; h++) begin
+      periodic_entries[h] = 0;
+      overflow_entries[h] = 0;
+    end
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+        logic [7:0] header = image[base+16*slot];
+        if (!code[3] || header == 8'h00) continue;
+        if (header[7:4] == REASON_PERIODIC) periodic_entries[code[2:0]]++;
+        if (header[7:4] == REASON_OVERFLOW) overflow_entries[code[2:0]]++;
+      end
+    end
+  endfunction
+
+  task automatic test_periodic_chase();
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    funnel_weight = CHASE_WEIGHTS;
+    random_axi_gaps();
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h]) continue;
+      cores[h].bubble_percent = rng.between(60, 70);
+      void'(cores[h].load_retire(retire_path[h], max_records));
+    end
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, CHASE_HARTS, 1'b1);
+    hold_cores(1'b0);
+    fifo_watch = 1'b1;
+    wait_cores_finished(400000);
+    fifo_watch = 1'b0;
+    hold_cores(1'b1);
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+
+    count_entry_reasons();
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h]) continue;
+      note($sformatf(
+           "hart %0d: %0d groups driven, %0d dropped, FIFO backlog up to %0d words, %0d periodic and %0d overflow entry points",
+           h,
+           cores[h].groups_driven,
+           drops[h],
+           fifo_backlog_high[h],
+           periodic_entries[h],
+           overflow_entries[h]
+           ));
+      if (drops[h] != 0) fail($sformatf("hart %0d: %0d groups dropped", h, drops[h]));
+      if (overflow_entries[h] != 0)
+        fail($sformatf("hart %0d: %0d overflow SYNCs", h, overflow_entries[h]));
+      if (periodic_entries[h] < CHASE_PERIODIC)
+        fail($sformatf(
+             "hart %0d: %0d periodic SYNCs in the sink, the test needs %0d",
+             h,
+             periodic_entries[h],
+             CHASE_PERIODIC
+             ));
+    end
+    add_model_checks(1'b1);
+
+    // The script counts packets between aligned SYNCs. Only at table 0 is
+    // every item a DADDR, so only there does its count equal the packet
+    // counter and its spacing rule hold.
+    for (int h = 0; h < HARTS; h++) begin
+      if (!CHASE_HARTS[h] || data_cfg[h][6:2] != 0) continue;
+      add_check($sformatf("periodic%0d", h), $sformatf(
+                "dv/tb/common/cover_check.py --trace %ssink.bin --hart %0d --cfg %s --periodic %0d",
+                out_dir,
+                h,
+                cfg_json[h],
+                CHASE_PERIODIC
+                ));
+    end
+  endtask
+
+  // RANGE OPENINGS
+  // A run of blocks inside include range 0, read at the retire ports and
+  // judged as its groups are decided. An opening counts when every group
+  // from its first block to the block that leaves the range was admitted
+  // and one of its blocks holds a load that the data mode selects. Two of
+  // them put a STOP between items of the same hart.
+  bit count_openings;
+  int openings[HARTS];
+  bit opening_inside[HARTS];
+  bit opening_loaded[HARTS];
+  bit opening_whole[HARTS];
+  logic [11:0] opening_groups[HARTS][$];  // per lane: block, inside, load
+  longint unsigned opening_decided[HARTS];
+  longint unsigned opening_admits[HARTS];
+
+  function automatic void opening_present(int hart);
+    int va = int'(hart_cfg[hart][6:0]);
+    logic [63:0] low = canonical(cmp_addr[hart][0], va);
+    logic [63:0] high = canonical(cmp_addr[hart][1], va);
+    logic [11:0] lanes = '0;
+    for (int lane = 0; lane < lane_count; lane++) begin
+      int index = 4 * hart + lane;
+      logic [63:0] start;
+      if (rt_valid[index] !== 1'b1 || rt_kind[4*index+:4] == 4'(KIND_TRAP)) continue;
+      start = canonical(rt_start[64*index+:64], va);
+      lanes[3*lane] = 1'b1;
+      lanes[3*lane+1] = start >= low && start < high;
+    end
+    for (int lane = 0; lane < lane_count; lane++) begin
+      int index = 4 * hart + lane;
+      int block = int'(mr_block[2*index+:2]);
+      if (mr_valid[index] === 1'b1 && mr_store[index] === 1'b0 && data_cfg[hart][0])
+        lanes[3*block+2] = 1'b1;
+    end
+    opening_groups[hart].push_back(lanes);
+  endfunction
+
+  function automatic void opening_decide(int hart, logic [11:0] lanes, bit admitted);
+    for (int lane = 0; lane < lane_count; lane++) begin
+      logic [2:0] block = lanes[3*lane+:3];
+      if (!block[0]) continue;
+      if (block[1]) begin
+        if (!opening_inside[hart]) begin
+          opening_inside[hart] = 1'b1;
+          opening_loaded[hart] = 1'b0;
+          opening_whole[hart]  = 1'b1;
+        end
+        if (!admitted) opening_whole[hart] = 1'b0;
+        if (admitted && block[2]) opening_loaded[hart] = 1'b1;
+      end else if (opening_inside[hart]) begin
+        if (admitted && opening_whole[hart] && opening_loaded[hart]) openings[hart]++;
+        opening_inside[hart] = 1'b0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk_core) begin
+    for (int h = 0; h < hart_count; h++) begin
+      if (!count_openings || rst_core_n !== 1'b1) begin
+        opening_groups[h].delete();
+        opening_decided[h] = present_groups[h];
+        opening_admits[h]  = admits[h];
+      end else begin
+        if (rt_valid[4*h] === 1'b1) opening_present(h);
+        if (present_groups[h] != opening_decided[h] && opening_groups[h].size() > 0) begin
+          opening_decided[h]++;
+          opening_decide(h, opening_groups[h].pop_front(), admits[h] != opening_admits[h]);
+          opening_admits[h] = admits[h];
+        end
+      end
+    end
+  end
+
+  function automatic void require_openings(int needed);
+    for (int h = 0; h < hart_count; h++) begin
+      if (data_cfg[h][1:0] == 2'd0) continue;
+      if (action_of(h, CTRL_RANGE_LSB) != MODE_INCLUDE)
+        fail($sformatf("hart %0d: range openings are counted for an include range 0 only", h));
+      note($sformatf("hart %0d: %0d range openings with a traced load", h, openings[h]));
+      if (openings[h] < needed)
+        fail($sformatf(
+             "hart %0d: %0d range openings with a traced load, the test needs %0d",
+             h,
+             openings[h],
+             needed
+             ));
+    end
+  endfunction
+
   // TRACE AFTER A FABRIC RESET
   // Every hart of the session after the reset must reach the sink. The
   // model checks alone pass when no hart is ever enabled, because the
@@ -3936,8 +4121,14 @@ module tb_top;
       "dt_stall_trap": test_data_stall();
       "dt_stall_trap_strict": test_data_stall_strict();
       "dt_cmp_range": test_comparators();
+      "dt_cmp_range_twice": begin
+        count_openings = 1'b1;
+        test_comparators();
+        require_openings(2);
+      end
       "dt_flush_loop": test_flush_open_map();
       "dt_wrap_chase": test_wrap_decode();
+      "dt_periodic_chase": test_periodic_chase();
       "dt_reset_core": test_reset_core_first_access();
       "dt_reset_fabric": test_reset_fabric();
       "dt_cfg_random": test_cfg_random();
