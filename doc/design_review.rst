@@ -499,26 +499,26 @@ interval that held items.
      - Close markers as entries of their own let one group need more entries than its four banks take in a cycle. Three loads, an ecall's trap record and a handler store make five, and up to eight with four barriers. The depth and the stall threshold counted four a group, and the periodic sync, placed after admission, wrote its close with no credit.
      - high
      - Barriers are counts inside the entries, so a group writes at most four entries, one a bank. One credit is held back for the periodic sync, and the data queue's stall threshold counts four entries a group plus that credit.
-     - dt_stall_trap (a trap record and four memory records in every group, stall mode, FIFO held full) and the stall case of unit-frontend
-     - met. dt_stall_trap drops nothing while STALL_LIMIT holds and matches the model, and the stall case of unit-frontend passes
+     - dt_stall_trap_strict (the groups of dt_stall_trap, a trap record and four memory records in each, at STALL_LIMIT 65535) and the stall case of unit-frontend
+     - met for the five entries and the stall threshold. dt_stall_trap_strict drops nothing on any hart, no stall reaches its limit, and every stream matches the model. No test places a periodic sync in a group with no item and no barrier while only the held-back credit is free (known issues)
    * - R36
      - The table and the previous-item reference were cleared only at syncs. With a range filter around f, load a is sent at f's first call, the STOP at its exit cleared nothing, and the start SYNC of the next call ended an empty interval, so load b was sent as a delta against a while the decoder, cleared at the SYNC, added it to 0.
      - high
      - Every barrier clears the table and the reference, in the encoder and in the decoder.
-     - dt_cmp_range (an include range around a function called twice with loads inside, table 0 and 16) and the barrier clear tests of the model
-     - met. dt_cmp_range decodes every data address at table sizes 0 and 16
+     - dt_cmp_range_twice (an include range around a function called twice with loads inside, table 0 and 16, at least two openings with a traced load on every data hart) and the barrier clear tests of the model
+     - met. dt_cmp_range_twice counts two openings on every data hart and decodes every data address at table sizes 0 and 16
    * - R37
      - The former took data packets only beside the instruction packets of a main entry, and a group that sends nothing on the instruction side writes none. A list walk closed by a direct jump sends only data packets, so the output queue and then the data queue filled, and the overflow marker waited for a data credit that never returned, which also blocked FLUSH and IDLE. A data word could also reach the FIFO while the registered back-end idle still gated the store.
      - high
      - The former takes data packets whenever it has room, with or without a main entry, and the back end's idle falls on a data-queue write and stays low while the data unit holds anything.
-     - dt_flush_loop (a loop closed by a direct jump with a load in it, then FLUSH and IDLE), the data-only stream of unit-former and the FIFO store assertion
-     - met. In dt_flush_loop IDLE rises after FLUSH, every hart's stream equals the model and decodes against the commit log, and the FIFO store assertion holds. Where the stop lands is not checked, and the top-level stream is never data-only, so only unit-former covers a data-only stream (known issues)
+     - dt_data_only_flush (blocks that jump to themselves with one to four loads, FLUSH mid-run), dt_flush_loop, the data-only stream of unit-former and the FIFO store assertion
+     - met. In dt_data_only_flush each stream is one SYNC, at least 500 data packets and one JCOUNT, then a STOP, IDLE rises after FLUSH and nothing is dropped. The stream is compared with the model but not decoded, because no program image holds the blocks. Every data-queue write shares its cycle with a main-queue write, so no stimulus tells the idle term for a data-queue write apart (known issues)
    * - R38
      - Data packets did not count toward SYNC_PER. A pointer chase closed by a conditional branch, with BMAP 32 and SYNC_PER 4,096, sends a 4-byte DADDR an iteration and one MAP every 32 iterations, so an entry point came only every 512 KB and a 64 KB buffer usually held none for that hart.
      - medium
      - Each traced item counts as one packet in the periodic sync count, exact at admission.
-     - dt_wrap_chase (the pointer chase in the wrapped on-chip buffer, decoded from an entry point)
-     - met. dt_wrap_chase decodes every hart from an entry point of the wrapped buffer
+     - dt_periodic_chase (the pointer chase on two harts with no drop, into an AXI window that keeps every sync) and dt_wrap_chase (the same chase in the wrapped on-chip buffer)
+     - met. dt_periodic_chase finds at least two entry points of reason periodic on each hart, none of reason overflow, and matches and decodes every hart. dt_wrap_chase drops groups, so its entry points may be overflow syncs
 
 Review of the banked FIFO
 -------------------------
