@@ -211,6 +211,12 @@ dt_stride_sync_SET := sync_per=16 bmap=16 jtc=8 ras=8 data_mode=3 data_table=16 
   4.data_table=0 6.data_table=8 max_records=13000
 dt_overflow_PROGS := $(MEASURED)
 dt_overflow_SET := bmap=32 jtc=4 $(DATA_MIX) 7.data_mode=1 max_records=30000
+dt_overflow_recovery_PROGS := $(dt_overflow_PROGS)
+dt_overflow_recovery_SET := $(dt_overflow_SET)
+# Hart 7 takes a data mode as well, so that every hart a drop picks traces
+# items.
+dt_disable_during_drop_PROGS := $(disable_during_drop_PROGS)
+dt_disable_during_drop_SET := $(disable_during_drop_SET) $(DATA_MIX) 7.data_mode=3
 dt_stall_trap_SET := stall_en=1 stall_limit=200 bmap=8 $(DATA_MIX) 7.data_mode=1
 # An include range around a function called twice, table 0 on even harts and
 # 16 on odd ones

@@ -817,6 +817,90 @@ module tb_top;
     if (any_hart && reached == 0) fail($sformatf("no hart reached %s", case_name(which)));
   endfunction
 
+  // OPENING GROUPS
+  // The first admitted group after an overflow marker opens with the SYNC of
+  // reason overflow, and the first after a stop marker with that of reason
+  // enable. Each is counted with the memory records that its hart's data
+  // mode selects. The tests that read the counts program no filter, so
+  // every such record of an admitted group is traced.
+  localparam int OPEN_NONE = 0;
+  localparam int OPEN_OVERFLOW = 1;
+  localparam int OPEN_ENABLE = 2;
+
+  int opening_pending[HARTS];
+  int opening_items[HARTS][$];  // selected memory records of groups not yet decided
+  longint unsigned opening_decided[HARTS];
+  longint unsigned opening_admits[HARTS];
+  longint unsigned opening_ovf_marks[HARTS];
+  longint unsigned opening_stop_marks[HARTS];
+  longint unsigned openings[HARTS][3];
+  longint unsigned openings_with_items[HARTS][3];
+
+  function automatic int selected_memory(int hart);
+    int count = 0;
+    for (int lane = 0; lane < MEMORY_LANES; lane++) begin
+      int index = 4 * hart + lane;
+      int mode_bit = (mr_store[index] === 1'b1) ? 1 : 0;
+      if (mr_valid[index] === 1'b1 && data_cfg[hart][mode_bit]) count++;
+    end
+    return count;
+  endfunction
+
+  // Within one cycle the monitor counts a marker ahead of the group's
+  // decision, and an overflow marker ahead of a stop marker.
+  function automatic void opening_decide(int hart);
+    int items;
+    if (ovf_marks[hart] != opening_ovf_marks[hart]) begin
+      opening_ovf_marks[hart] = ovf_marks[hart];
+      opening_pending[hart]   = OPEN_OVERFLOW;
+    end
+    if (stop_marks[hart] != opening_stop_marks[hart]) begin
+      opening_stop_marks[hart] = stop_marks[hart];
+      opening_pending[hart] = OPEN_ENABLE;
+    end
+    if (present_groups[hart] == opening_decided[hart] || opening_items[hart].size() == 0) return;
+    items = opening_items[hart].pop_front();
+    opening_decided[hart]++;
+    if (admits[hart] == opening_admits[hart]) return;
+    opening_admits[hart] = admits[hart];
+    if (opening_pending[hart] == OPEN_NONE) return;
+    openings[hart][opening_pending[hart]]++;
+    if (items != 0) openings_with_items[hart][opening_pending[hart]]++;
+    opening_pending[hart] = OPEN_NONE;
+  endfunction
+
+  always @(posedge clk_core) begin
+    for (int h = 0; h < hart_count; h++) begin
+      if (!data_trace || rst_core_n !== 1'b1) begin
+        opening_items[h].delete();
+        opening_pending[h] = OPEN_NONE;
+        opening_decided[h] = present_groups[h];
+        opening_admits[h] = admits[h];
+        opening_ovf_marks[h] = ovf_marks[h];
+        opening_stop_marks[h] = stop_marks[h];
+      end else begin
+        if (rt_valid[4*h] === 1'b1) opening_items[h].push_back(selected_memory(h));
+        opening_decide(h);
+      end
+    end
+  end
+
+  function automatic void require_openings(int reason, string what);
+    longint unsigned total = 0;
+    for (int h = 0; h < hart_count; h++) begin
+      note($sformatf(
+           "hart %0d: %0d %s, %0d holding a traced load or store",
+           h,
+           openings[h][reason],
+           what,
+           openings_with_items[h][reason]
+           ));
+      total += openings_with_items[h][reason];
+    end
+    if (total == 0)
+      fail($sformatf("no %s held a traced load or store, so the case was not reached", what));
+  endfunction
+
   // BRING-UP
   task automatic configure();
     logic [31:0] weights;
@@ -3805,6 +3889,10 @@ module tb_top;
         require_drops(test);
       end
       "disable_during_drop": test_disable_during_drop();
+      "dt_disable_during_drop": begin
+        test_disable_during_drop();
+        require_openings(OPEN_ENABLE, "sessions opened after a stop marker");
+      end
       "stall_limit": test_stall_limit();
       "ovf_space_half_frame": test_ovf_space_half_frame();
       "trap_storm_entry": begin
@@ -3845,6 +3933,11 @@ module tb_top;
       "dt_overflow": begin
         test_backpressure(100000, 8, 8000);
         require_drops(test);
+      end
+      "dt_overflow_recovery": begin
+        test_backpressure(100000, 8, 8000);
+        require_drops(test);
+        require_openings(OPEN_OVERFLOW, "recovery groups");
       end
       "dt_stall_trap": test_data_stall();
       "dt_cmp_range": test_comparators();
