@@ -241,7 +241,7 @@ flow files and the stock flow.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
      - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
-     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
+     - met on this tree's three routed netlists of make pnr (make gls) and on its synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
@@ -296,7 +296,7 @@ with the change and the run that now covers it.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39, gls-fabric-axi)
-     - met on this tree's synthesized unit netlists (make gls GLS_ENCODER_MODE=units), streams equal to the model and reset flops known, with SLVERR on burst 8 giving ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists, with SLVERR giving STATUS 0x9. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
+     - met on this tree's three routed netlists of make pnr (make gls) and on its synthesized unit netlists, streams equal to the model and reset flops known, with SLVERR on burst 8 giving STATUS 0x9 and ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
@@ -462,7 +462,7 @@ which netlists count as routed was read against the layout targets.
      - high
      - The build compiles a copy of the sequential models with a 10 ps clock-to-output delay on every flop and latch, and the clock gates and combinational cells keep zero delay, so each edge settles through every tree before a flop output moves.
      - make gls on the routed netlists, and two faults planted on copies of the routed back end outside the make targets (a D pin on another bit's net, a clock pin tied low)
-     - met on release 1.0's routed netlists, where gls-fabric-axi with the routed back end, and all four runs on the three routed netlists, pass. Both planted faults fail the sv48 replay. On this tree's routed encoder netlists both encoder runs pass (make gls-encoder), and the fabric runs have not been made on a routed fabric netlist of this tree
+     - met on this tree's three routed netlists of make pnr, where all four runs of make gls pass, as they did on release 1.0's. Both planted faults, on copies of release 1.0's routed back end, fail the sv48 replay
    * - R33
      - A layout's stamp reads finished when the flow ends, before its sign-off check runs, so a netlist whose check failed counted as routed in the gate-level runs.
      - medium

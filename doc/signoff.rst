@@ -447,10 +447,10 @@ these models: a flop's D pin tied to another bit's net (a stream byte
 differs from the model) and a flop's clock pin tied low (FIFO write data
 unknown from 150.8 ns).
 
-On the present tree, ``make gls GLS_ENCODER_MODE=units`` ran on the
+On the present tree, ``make gls GLS_ENCODER_MODE=units`` also ran on the
 synthesized netlists of ``make synth-enc_front``, ``make synth-enc_back``
-and ``make synth-fabric``, because no unit had a signed-off layout of this
-tree when they ran. All four runs passed, one after another on one core:
+and ``make synth-fabric``, from a build folder that held no routed
+netlist. All four runs passed, one after another on one core:
 the sv48 replay (3,000 groups, 1,104 bytes equal to the model, 532 s), the
 sv39 stall run (1,220 groups, stall raised 5 times with no drop, 411 s),
 the fabric buffer run (3,000 groups a hart, 2,634 s) and the AXI run
@@ -459,15 +459,27 @@ Every changed byte was found, and the reset checks found none of the
 encoder's 1,201 and the fabric's 5,298 reset flops unknown. The data unit
 ran as idle RTL, outside the reset check.
 
-On the routed netlists of this tree's ``make pnr-enc_front`` and ``make
-pnr-enc_back``, ``make -j2 gls-encoder-sv48 gls-encoder-sv39`` passed in
-4 min, with both result lines naming the two units routed and the data
-unit as RTL. The sv48 replay (3,000 groups) gave 1,104 bytes equal to the
-model in 241 s of simulation, and the sv39 stall run (1,220 groups, stall
-raised 5 times, 396 groups deferred, no drop) 1,680 bytes in 153 s. Every
-changed byte was found, and none of the 1,201 reset flops was unknown
-before the first clock edge or at the release. The fabric runs have not
-been made on a routed fabric netlist of this tree.
+On the routed netlists of this tree's ``make pnr`` build folder, ``make
+-j4 gls`` passed in 19 min, its largest simulation at 2,426 MiB, with
+every result line naming the three units routed and the data unit as
+RTL. Every stream equalled the model, every changed byte was found, and
+no flop with a reset pin was X before the first clock edge or at the
+release.
+
+==============  ==========  ==============================================
+run             simulation  result
+==============  ==========  ==============================================
+sv48 replay     202 s       3,000 groups, 1,104 bytes, 1,201 reset flops
+                            known
+sv39 stall      124 s       1,220 groups, 1,680 bytes, stall raised 5
+                            times, 396 groups deferred, FIFO full for 788
+                            cycles
+fabric buffer   1,127 s     3,000 groups a hart, 1,104 and 480 bytes, 5,298
+                            reset flops known
+fabric AXI      405 s       2,000 groups a hart, SLVERR on burst 8, STATUS
+                            0x9, ERR_ADDR 0x8_0000_0800, 1,232 and 752
+                            bytes up to the error, 5,298 reset flops known
+==============  ==========  ==============================================
 
 On the routed netlists of release 1.0's ``make pnr`` build folder, the
 four runs of ``make gls`` passed, run as ``make -j2 gls-encoder-sv48

@@ -827,14 +827,14 @@ module tb_top;
   localparam int OPEN_OVERFLOW = 1;
   localparam int OPEN_ENABLE = 2;
 
-  int opening_pending[HARTS];
-  int opening_items[HARTS][$];  // selected memory records of groups not yet decided
-  longint unsigned opening_decided[HARTS];
-  longint unsigned opening_admits[HARTS];
-  longint unsigned opening_ovf_marks[HARTS];
-  longint unsigned opening_stop_marks[HARTS];
-  longint unsigned openings[HARTS][3];
-  longint unsigned openings_with_items[HARTS][3];
+  int reopen_pending[HARTS];
+  int reopen_items[HARTS][$];  // selected memory records of groups not yet decided
+  longint unsigned reopen_decided[HARTS];
+  longint unsigned reopen_admits[HARTS];
+  longint unsigned reopen_ovf_marks[HARTS];
+  longint unsigned reopen_stop_marks[HARTS];
+  longint unsigned reopens[HARTS][3];
+  longint unsigned reopens_with_items[HARTS][3];
 
   function automatic int selected_memory(int hart);
     int count = 0;
@@ -848,54 +848,54 @@ module tb_top;
 
   // Within one cycle the monitor counts a marker ahead of the group's
   // decision, and an overflow marker ahead of a stop marker.
-  function automatic void opening_decide(int hart);
+  function automatic void reopen_decide(int hart);
     int items;
-    if (ovf_marks[hart] != opening_ovf_marks[hart]) begin
-      opening_ovf_marks[hart] = ovf_marks[hart];
-      opening_pending[hart]   = OPEN_OVERFLOW;
+    if (ovf_marks[hart] != reopen_ovf_marks[hart]) begin
+      reopen_ovf_marks[hart] = ovf_marks[hart];
+      reopen_pending[hart]   = OPEN_OVERFLOW;
     end
-    if (stop_marks[hart] != opening_stop_marks[hart]) begin
-      opening_stop_marks[hart] = stop_marks[hart];
-      opening_pending[hart] = OPEN_ENABLE;
+    if (stop_marks[hart] != reopen_stop_marks[hart]) begin
+      reopen_stop_marks[hart] = stop_marks[hart];
+      reopen_pending[hart] = OPEN_ENABLE;
     end
-    if (present_groups[hart] == opening_decided[hart] || opening_items[hart].size() == 0) return;
-    items = opening_items[hart].pop_front();
-    opening_decided[hart]++;
-    if (admits[hart] == opening_admits[hart]) return;
-    opening_admits[hart] = admits[hart];
-    if (opening_pending[hart] == OPEN_NONE) return;
-    openings[hart][opening_pending[hart]]++;
-    if (items != 0) openings_with_items[hart][opening_pending[hart]]++;
-    opening_pending[hart] = OPEN_NONE;
+    if (present_groups[hart] == reopen_decided[hart] || reopen_items[hart].size() == 0) return;
+    items = reopen_items[hart].pop_front();
+    reopen_decided[hart]++;
+    if (admits[hart] == reopen_admits[hart]) return;
+    reopen_admits[hart] = admits[hart];
+    if (reopen_pending[hart] == OPEN_NONE) return;
+    reopens[hart][reopen_pending[hart]]++;
+    if (items != 0) reopens_with_items[hart][reopen_pending[hart]]++;
+    reopen_pending[hart] = OPEN_NONE;
   endfunction
 
   always @(posedge clk_core) begin
     for (int h = 0; h < hart_count; h++) begin
       if (!data_trace || rst_core_n !== 1'b1) begin
-        opening_items[h].delete();
-        opening_pending[h] = OPEN_NONE;
-        opening_decided[h] = present_groups[h];
-        opening_admits[h] = admits[h];
-        opening_ovf_marks[h] = ovf_marks[h];
-        opening_stop_marks[h] = stop_marks[h];
+        reopen_items[h].delete();
+        reopen_pending[h] = OPEN_NONE;
+        reopen_decided[h] = present_groups[h];
+        reopen_admits[h] = admits[h];
+        reopen_ovf_marks[h] = ovf_marks[h];
+        reopen_stop_marks[h] = stop_marks[h];
       end else begin
-        if (rt_valid[4*h] === 1'b1) opening_items[h].push_back(selected_memory(h));
-        opening_decide(h);
+        if (rt_valid[4*h] === 1'b1) reopen_items[h].push_back(selected_memory(h));
+        reopen_decide(h);
       end
     end
   end
 
-  function automatic void require_openings(int reason, string what);
+  function automatic void require_reopens(int reason, string what);
     longint unsigned total = 0;
     for (int h = 0; h < hart_count; h++) begin
       note($sformatf(
            "hart %0d: %0d %s, %0d holding a traced load or store",
            h,
-           openings[h][reason],
+           reopens[h][reason],
            what,
-           openings_with_items[h][reason]
+           reopens_with_items[h][reason]
            ));
-      total += openings_with_items[h][reason];
+      total += reopens_with_items[h][reason];
     end
     if (total == 0)
       fail($sformatf("no %s held a traced load or store, so the case was not reached", what));
@@ -4163,7 +4163,7 @@ module tb_top;
       "disable_during_drop": test_disable_during_drop();
       "dt_disable_during_drop": begin
         test_disable_during_drop();
-        require_openings(OPEN_ENABLE, "sessions opened after a stop marker");
+        require_reopens(OPEN_ENABLE, "sessions opened after a stop marker");
       end
       "stall_limit": test_stall_limit();
       "ovf_space_half_frame": test_ovf_space_half_frame();
@@ -4209,7 +4209,7 @@ module tb_top;
       "dt_overflow_recovery": begin
         test_backpressure(100000, 8, 8000);
         require_drops(test);
-        require_openings(OPEN_OVERFLOW, "recovery groups");
+        require_reopens(OPEN_OVERFLOW, "recovery groups");
       end
       "dt_stall_trap": test_data_stall();
       "dt_stall_trap_strict": test_data_stall_strict();
