@@ -87,7 +87,7 @@ First review
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
      - make synth-encoder
-     - met, flattened encoder +256.7 ps of setup slack at the slow corner before placement (+5.6 ps in the first build), on the tree before the held filter configuration and not run on this tree
+     - met, flattened encoder +271.4 ps of setup slack at the slow corner before placement in this tree's make synth-encoder (+5.6 ps in the first build)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -175,7 +175,7 @@ same way before the RTL was changed.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
      - make synth-encoder, make synth
-     - not met. make synth-encoder, on the tree before the held filter configuration and not run on this tree, gives 138,546 instances flattened and 143,382 cells with the units kept against 120,000, and the return stack (15,191 against 15,000), the data compressor (37,886 against 30,000) and the data unit (46,213 against 30,000) are over their budgets (known issues). make synth finishes at full size. Release 1.0 had 77,198 instances flattened and 81,536 cells with the units kept, with only the return stack over its budget
+     - not met. This tree's make synth-encoder gives 140,331 cells flattened and 143,973 with the units kept against 120,000, and the return stack (15,338 against 15,000), the data compressor (37,794 against 30,000) and the data unit (45,703 against 30,000) are over their budgets (known issues). make synth synthesizes the full size, but its check did not finish on this tree (known issues). Release 1.0 had 77,198 instances flattened and 81,536 cells with the units kept, with only the return stack over its budget
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
@@ -338,7 +338,7 @@ with the change and the run that now covers it.
      - medium
      - The byte count of a pass is summed as a short tree of terms that each depend on few pass bits, with the map bytes from a table by map count, instead of adding the candidate lengths.
      - make synth-encoder, unit-former, unit-backend and every encoder test of the CI list
-     - met (+256.7 ps in make synth-encoder, on the tree before the held filter configuration and not run on this tree) and passing
+     - met (+271.4 ps in this tree's make synth-encoder) and passing
 
 Review of the layout constraints and FIFO write power
 -----------------------------------------------------

@@ -290,10 +290,10 @@ clk_fabric) as a margin for layout.
      - +66.9 ps
      - +24.0 ps
    * - ``make synth-encoder``, flattened
-     - 138,546
-     - +256.7 ps
-     - +490.2 ps
-     - +64.5 ps
+     - 140,331
+     - +271.4 ps
+     - +482.2 ps
+     - +67.2 ps
      - +13.5 ps
    * - ``make synth-enc_front``
      - 44,729
@@ -320,10 +320,12 @@ clk_fabric) as a margin for layout.
      - +66.9 ps
      - +8.8 ps
 
-The three unit rows were made on the present tree. The ``make synth`` and
-``make synth-encoder`` rows are from the tree before the filter's held
-configuration, the banked FIFO and the present SDC, and have not been run
-on this tree. The check judges every row as Encoder microarchitecture,
+The unit rows and the flattened encoder row were made on the present
+tree. The ``make synth`` rows are from the tree before the filter's held
+configuration, the banked FIFO and the present SDC. On the present tree
+``make synth`` synthesized all eight harts twice, but its check of the
+full-size netlist ended on a segmentation fault in the first run and was
+stopped after 65 min in the second, both with jemalloc preloaded. The check judges every row as Encoder microarchitecture,
 section Synthesis, describes. A boundary input's minimum delay is 0, so
 its hold buffers come with the clock tree, and the unit rows print the
 worst hold with the input ports for reference only (-18.9 ps in the front
