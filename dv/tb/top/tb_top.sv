@@ -3325,26 +3325,25 @@ module tb_top;
     configure();
     start_session(1'b1, DATA_ONLY_HARTS);
     for (int h = 0; h < HARTS; h++)
-    if (DATA_ONLY_HARTS[h]) plan_self_jumps(cores[h], synth[h], DATA_ONLY_GROUPS);
+      if (DATA_ONLY_HARTS[h]) plan_self_jumps(cores[h], synth[h], DATA_ONLY_GROUPS);
     hold_cores(1'b0);
 
     // Flush in the middle of the run
     for (int h = 0; h < HARTS; h++) begin
       if (!DATA_ONLY_HARTS[h]) continue;
-      while (cores[h].groups_driven < 64'(flush_at) && !cores[h].finished())
-        @(posedge clk_core);
+      while (cores[h].groups_driven < 64'(flush_at) && !cores[h].finished()) @(posedge clk_core);
     end
     for (int h = 0; h < HARTS; h++)
-    if (DATA_ONLY_HARTS[h] && cores[h].finished())
-      fail($sformatf("hart %0d: all %0d groups driven before the FLUSH", h, DATA_ONLY_GROUPS));
+      if (DATA_ONLY_HARTS[h] && cores[h].finished())
+        fail($sformatf("hart %0d: all %0d groups driven before the FLUSH", h, DATA_ONLY_GROUPS));
     note($sformatf("FLUSH after %0d groups", flush_at));
     flush_session();
 
     hold_cores(1'b1);
     for (int h = 0; h < HARTS; h++) begin
       if (!DATA_ONLY_HARTS[h]) continue;
-      note($sformatf("hart %0d: %0d groups driven, %0d admitted", h, cores[h].groups_driven,
-                     admits[h]));
+      note($sformatf(
+           "hart %0d: %0d groups driven, %0d admitted", h, cores[h].groups_driven, admits[h]));
       cores[h].group_plan.delete();
       cores[h].records.delete();
     end
@@ -3352,13 +3351,13 @@ module tb_top;
     check_no_overflow();
     add_model_checks(1'b0);
     for (int h = 0; h < HARTS; h++)
-    if (DATA_ONLY_HARTS[h])
-      add_check($sformatf("data_only%0d", h), $sformatf(
-                "dv/tb/common/cover_check.py --trace %ssink.bin --hart %0d --data-only %0d",
-                out_dir,
-                h,
-                DATA_ONLY_PACKETS
-                ));
+      if (DATA_ONLY_HARTS[h])
+        add_check($sformatf("data_only%0d", h), $sformatf(
+                  "dv/tb/common/cover_check.py --trace %ssink.bin --hart %0d --data-only %0d",
+                  out_dir,
+                  h,
+                  DATA_ONLY_PACKETS
+                  ));
   endtask
 
   // STALL THAT NEVER GIVES UP
@@ -3369,8 +3368,8 @@ module tb_top;
   task automatic test_data_stall_strict();
     test_data_stall(1'b1);
     for (int h = 0; h < HARTS; h++)
-    if (stall_limit_hits[h] != 0)
-      fail($sformatf("hart %0d: stall reached its limit %0d times", h, stall_limit_hits[h]));
+      if (stall_limit_hits[h] != 0)
+        fail($sformatf("hart %0d: stall reached its limit %0d times", h, stall_limit_hits[h]));
     check_no_overflow();
   endtask
 
