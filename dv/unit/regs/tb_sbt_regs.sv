@@ -9,6 +9,7 @@ module tb_sbt_regs;
   // REGISTER MAP
   localparam logic [16:0] REG_ID = 17'h000;
   localparam logic [16:0] REG_CTRL = 17'h004;
+  localparam logic [16:0] REG_STATUS = 17'h008;
   localparam logic [16:0] REG_HART_EN = 17'h00c;
   localparam logic [16:0] REG_SYNC_PER = 17'h010;
   localparam logic [16:0] REG_STALL_LIMIT = 17'h014;
@@ -29,6 +30,7 @@ module tb_sbt_regs;
   localparam logic [31:0] CMP_CTRL_MASK = 32'h0000_ffff;
   localparam logic [31:0] CTRL_EN = 32'h1;
   localparam logic [31:0] CTRL_FLUSH = 32'h8;
+  localparam logic [31:0] STATUS_IDLE = 32'h1;
   localparam logic [31:0] ID_VALUE = 32'h5b7e_0100;
   localparam logic [31:0] HART_CFG_RESET = 32'h0f00_1040;
   localparam logic [31:0] HART_CFG_OTHER = 32'h0f10_8827;  // VA 39, BMAP 16, JTC 4, RAS 4
@@ -522,6 +524,204 @@ module tb_sbt_regs;
     check_outputs("locks");
   endtask
 
+  // CTRL WRITES WITH FLUSH CLEAR
+  // The specification refuses a CTRL write that sets EN from 0 while
+  // STATUS.IDLE is 0 or a flush is in progress, or with SINK_AXI set and a
+  // sink size of 0, and a write with EN set while EN is set that changes
+  // SINK_AXI or WRAP. A write with EN clear is never refused for its value.
+  // ctrl holds EN, SINK_AXI and WRAP of CTRL before the write.
+  function automatic bit ctrl_write_refused(logic [2:0] value, logic [2:0] ctrl, bit idle,
+                                            bit flushing, bit size_zero);
+    if (!value[0]) return 1'b0;
+    if (ctrl[0]) return value[2:1] != ctrl[2:1];
+    return !idle || flushing || (value[1] && size_zero);
+  endfunction
+
+  task automatic ctrl_write(logic [31:0] value, bit refused, string when);
+    logic [31:0] rdata;
+    bit error;
+    transfer(1'b1, REG_CTRL, value, 4'hf, rdata, error);
+    if (error && !refused) fail($sformatf("%s: CTRL write of 0x%01h refused", when, value));
+    if (!error && refused) fail($sformatf("%s: CTRL write of 0x%01h accepted", when, value));
+  endtask
+
+  // Long enough for every hart to drain and a flush to finish once nothing
+  // holds it open.
+  task automatic ctrl_settle();
+    repeat (16) @(negedge clk_fabric);
+  endtask
+
+  // Disabled, idle and drained, with SINK_AXI and WRAP given by cfg. The
+  // caller leaves EN clear and no flush held open.
+  task automatic ctrl_disabled(logic [1:0] cfg, string when);
+    ctrl_write({29'h0, cfg, 1'b0}, 1'b0, $sformatf("%s: set up", when));
+    read_check(REG_CTRL, {29'h0, cfg, 1'b0}, $sformatf("%s: CTRL set up", when));
+    read_check(REG_STATUS, STATUS_IDLE, $sformatf("%s: STATUS set up", when));
+  endtask
+
+  // Enabled with session cfg: a session started from the disabled state,
+  // with the harts of harts enabled.
+  task automatic ctrl_enabled(logic [1:0] cfg, logic [NUM_HARTS-1:0] harts, string when);
+    ctrl_write({29'h0, cfg, 1'b1}, 1'b0, $sformatf("%s: start", when));
+    repeat (4) @(negedge clk_fabric);
+    read_check(REG_CTRL, {29'h0, cfg, 1'b1}, $sformatf("%s: CTRL set up", when));
+    read_check(REG_STATUS, harts == '0 ? STATUS_IDLE : 32'h0, $sformatf("%s: STATUS set up", when));
+    if (hart_enable !== harts) fail($sformatf("%s: hart_enable 0x%02h", when, hart_enable));
+  endtask
+
+  // Disabled and idle, with a sink size that is not 0 (in the low half,
+  // then in the high half only), then 0. Each write starts from each value
+  // of SINK_AXI and WRAP.
+  task automatic ctrl_disabled_writes();
+    logic [63:0] sizes[3] = '{64'h1000, 64'h1_0000_0000, 64'h0};
+    foreach (sizes[k]) begin
+      write_ok(REG_SINK_SIZE_LO, sizes[k][31:0], "SINK_SIZE_LO");
+      write_ok(REG_SINK_SIZE_HI, sizes[k][63:32], "SINK_SIZE_HI");
+      for (int p = 0; p < 4; p++) begin
+        for (int v = 0; v < 8; v++) begin
+          logic [2:0] value = 3'(v);
+          logic [2:0] prior = {2'(p), 1'b0};
+          bit refused;
+          string when;
+          when = $sformatf("disabled, sink size 0x%0h, CTRL 0x%01h, write 0x%01h", sizes[k], prior,
+                           value);
+          ctrl_disabled(prior[2:1], when);
+          refused = ctrl_write_refused(value, prior, 1'b1, 1'b0, sizes[k] == 64'h0);
+          ctrl_write(32'(value), refused, when);
+          read_check(REG_CTRL, 32'(refused ? prior : value), $sformatf("%s: CTRL", when));
+          read_check(REG_STATUS, STATUS_IDLE, $sformatf("%s: STATUS", when));
+          if (!refused && value[0]) begin
+            // The write started a session; end it.
+            ctrl_write(32'h0, 1'b0, $sformatf("%s: end", when));
+            ctrl_settle();
+            read_check(REG_CTRL, 32'(value & 3'b110), $sformatf("%s: CTRL after the end", when));
+          end
+        end
+      end
+    end
+    write_ok(REG_SINK_SIZE_LO, 32'h1000, "SINK_SIZE_LO");
+    write_ok(REG_SINK_SIZE_HI, 32'h0, "SINK_SIZE_HI");
+    read_check(REG_SINK_SIZE_LO, 32'h1000, "SINK_SIZE_LO restored");
+    read_check(REG_SINK_SIZE_HI, 32'h0, "SINK_SIZE_HI restored");
+  endtask
+
+  // Disabled while a flush is in progress. The flush is held open either by
+  // the funnel (a FLUSH write while it is not idle) or by a hart that has
+  // not drained (the end of a session of an enabled hart).
+  task automatic ctrl_flushing_writes(logic [NUM_HARTS-1:0] harts);
+    for (int way = 0; way < 2; way++) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int v = 0; v < 8; v++) begin
+          logic [2:0] value = 3'(v);
+          logic [2:0] prior = {2'(p), 1'b0};
+          bit refused;
+          string how;
+          string when;
+          if (way == 0) how = "funnel busy";
+          else how = "hart draining";
+          when = $sformatf("flushing (%s), CTRL 0x%01h, write 0x%01h", how, prior, value);
+          if (way == 0) begin
+            write_ok(REG_HART_EN, 32'h0, "HART_EN");
+            ctrl_disabled(prior[2:1], when);
+            fun_idle = 1'b0;
+            ctrl_write(CTRL_FLUSH | 32'(prior), 1'b0, $sformatf("%s: FLUSH", when));
+          end else begin
+            write_ok(REG_HART_EN, 32'(harts), "HART_EN");
+            ctrl_enabled(prior[2:1], harts, when);
+            drain_hold = harts;
+            ctrl_write(32'(prior), 1'b0, $sformatf("%s: end", when));
+          end
+          repeat (4) @(negedge clk_fabric);
+          read_check(REG_CTRL, CTRL_FLUSH | 32'(prior), $sformatf("%s: CTRL set up", when));
+          read_check(REG_STATUS, 32'h0, $sformatf("%s: STATUS set up", when));
+          refused = ctrl_write_refused(value, prior, 1'b0, 1'b1, 1'b0);
+          ctrl_write(32'(value), refused, when);
+          read_check(REG_CTRL, CTRL_FLUSH | 32'(refused ? prior : value), $sformatf("%s: CTRL", when
+                     ));
+          read_check(REG_STATUS, 32'h0, $sformatf("%s: STATUS", when));
+          if (hart_enable !== '0) fail($sformatf("%s: hart_enable 0x%02h", when, hart_enable));
+          fun_idle   = 1'b1;
+          drain_hold = '0;
+          ctrl_settle();
+          read_check(REG_CTRL, 32'(refused ? prior : value), $sformatf(
+                     "%s: CTRL after the flush", when));
+          read_check(REG_STATUS, STATUS_IDLE, $sformatf("%s: STATUS after the flush", when));
+        end
+      end
+    end
+    write_ok(REG_HART_EN, 32'h0, "HART_EN");
+  endtask
+
+  // Enabled with the harts of harts enabled: none (STATUS.IDLE reads 1) or
+  // some (it reads 0). Each write meets a session of each value of SINK_AXI
+  // and WRAP, and each write that ends the session is held open by the
+  // enabled harts, so that FLUSH reads 1.
+  task automatic ctrl_enabled_writes(logic [NUM_HARTS-1:0] harts);
+    write_ok(REG_HART_EN, 32'(harts), "HART_EN");
+    for (int s = 0; s < 4; s++) begin
+      for (int v = 0; v < 8; v++) begin
+        logic [2:0] value = 3'(v);
+        logic [2:0] prior = {2'(s), 1'b1};
+        logic [31:0] status;
+        bit refused;
+        string when;
+        when   = $sformatf("enabled, harts 0x%02h, CTRL 0x%01h, write 0x%01h", harts, prior, value);
+        status = harts == '0 ? STATUS_IDLE : 32'h0;
+        ctrl_enabled(prior[2:1], harts, when);
+        drain_hold = harts;
+        refused = ctrl_write_refused(value, prior, harts == '0, 1'b0, 1'b0);
+        ctrl_write(32'(value), refused, when);
+        if (refused || value[0]) begin
+          // Nothing changes, and the session goes on.
+          read_check(REG_CTRL, 32'(prior), $sformatf("%s: CTRL", when));
+          read_check(REG_STATUS, status, $sformatf("%s: STATUS", when));
+          if (hart_enable !== harts) fail($sformatf("%s: hart_enable 0x%02h", when, hart_enable));
+          ctrl_write(32'h0, 1'b0, $sformatf("%s: end", when));
+        end else begin
+          // The session ends: EN clears at once and the SINK_AXI and WRAP
+          // of the write are ignored.
+          logic [31:0] rdata;
+          bit error;
+          transfer(1'b0, REG_CTRL, '0, 4'h0, rdata, error);
+          if (harts != '0) begin
+            if (error || rdata !== (CTRL_FLUSH | 32'(prior & 3'b110)))
+              fail($sformatf("%s: CTRL reads 0x%08h", when, rdata));
+            read_check(REG_STATUS, 32'h0, $sformatf("%s: STATUS", when));
+          end else if (error || (rdata & ~CTRL_FLUSH) !== 32'(prior & 3'b110)) begin
+            fail($sformatf("%s: CTRL reads 0x%08h", when, rdata));
+          end
+        end
+        drain_hold = '0;
+        ctrl_settle();
+        read_check(REG_CTRL, 32'(prior & 3'b110), $sformatf("%s: CTRL after the end", when));
+        read_check(REG_STATUS, STATUS_IDLE, $sformatf("%s: STATUS after the end", when));
+        if (hart_enable !== '0)
+          fail($sformatf("%s: hart_enable 0x%02h after the end", when, hart_enable));
+      end
+    end
+    write_ok(REG_HART_EN, 32'h0, "HART_EN");
+  endtask
+
+  task automatic test_ctrl_writes();
+    int hart;
+    logic [NUM_HARTS-1:0] harts;
+    hart  = $urandom_range(0, NUM_HARTS - 1);
+    harts = NUM_HARTS'(1) << hart;
+    if (NUM_HARTS > 2) harts[(hart+2)%NUM_HARTS] = 1'b1;
+
+    write_ok(REG_HART_EN, 32'h0, "HART_EN");
+    read_check(REG_CTRL, 32'h0, "CTRL before the CTRL writes");
+    read_check(REG_STATUS, STATUS_IDLE, "STATUS before the CTRL writes");
+    ctrl_disabled_writes();
+    ctrl_flushing_writes(harts);
+    ctrl_enabled_writes('0);
+    ctrl_enabled_writes(harts);
+    ctrl_disabled(2'b00, "after the CTRL writes");
+    read_check(REG_HART_EN, 32'h0, "HART_EN after the CTRL writes");
+    check_all_reads("CTRL writes");
+    check_outputs("CTRL writes");
+  endtask
+
   task automatic test_trigger_status();
     logic [NUM_HARTS-1:0] bits;
 
@@ -816,6 +1016,7 @@ module tb_sbt_regs;
     test_unmapped();
     test_trigger_status();
     test_locks();
+    test_ctrl_writes();
     test_ctrl_codes();
     test_data_config();
     test_reset();
