@@ -101,6 +101,10 @@ reset_core_enable_ratio_low_SET := $(reset_core_enable_SET) core_half_ps=1000 fa
 reset_core_enable_ratio_high_PROGS := $(MEASURED)
 reset_core_enable_ratio_high_SET := $(reset_core_enable_SET) core_half_ps=1250 fabric_half_ps=500
 cfg_while_enabled_PROGS := $(MEASURED)
+# CTRL writes while enabled, while enabled with no hart, while flushing and
+# while disabled with a sink size of 0
+ctrl_writes_PROGS := $(MEASURED)
+ctrl_writes_SET := max_records=6000
 sink_backpressure_PROGS := $(MEASURED)
 sink_backpressure_SET := bmap=4
 overflow_in_sync_PROGS := $(MEASURED)

@@ -1569,6 +1569,202 @@ module tb_top;
     apb.check(REG_CTRL, 32'h0, CTRL_EN);
   endtask
 
+  // CTRL WRITES
+  // The refusal rules of CTRL, each case judged on its own: writes with EN
+  // set while a session runs, while EN is set with no hart enabled, writes
+  // with EN and FLUSH clear while a flush is in progress, and writes while
+  // disabled with a sink size of 0. Every failure names its case.
+  localparam logic [31:0] CTRL_FIELDS = CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP | CTRL_FLUSH;
+  localparam int CTRL_ROUNDS = 5;
+  string ctrl_case;
+
+  function automatic string ctrl_bits(logic [31:0] value);
+    string text = "";
+    if ((value & CTRL_EN) != 0) text = {text, "|EN"};
+    if ((value & CTRL_SINK_AXI) != 0) text = {text, "|SINK_AXI"};
+    if ((value & CTRL_WRAP) != 0) text = {text, "|WRAP"};
+    if ((value & CTRL_FLUSH) != 0) text = {text, "|FLUSH"};
+    return (text == "") ? "none" : text.substr(1, text.len() - 1);
+  endfunction
+
+  task automatic ctrl_write(logic [31:0] value, bit refused);
+    logic [31:0] unused;
+    bit error;
+    string written = ctrl_bits(value);
+    string seen = "low";
+    string wanted = "low (accepted)";
+    apb.transfer(1'b1, REG_CTRL, value, 4'hf, unused, error);
+    if (error) seen = "high";
+    if (refused) wanted = "high (refused)";
+    if (error != refused)
+      fail($sformatf(
+           "ctrl_writes %s: CTRL write 0x%0h (%s) completed with PSLVERR %s, expected %s",
+           ctrl_case,
+           value,
+           written,
+           seen,
+           wanted
+           ));
+  endtask
+
+  task automatic ctrl_expect(logic [31:0] expected, string after);
+    logic [31:0] value;
+    string seen;
+    string wanted = ctrl_bits(expected);
+    apb.read(REG_CTRL, value);
+    seen = ctrl_bits(value);
+    if ((value & CTRL_FIELDS) !== expected)
+      fail($sformatf(
+           "ctrl_writes %s: CTRL reads 0x%0h (%s) %s, expected 0x%0h (%s)",
+           ctrl_case,
+           value,
+           seen,
+           after,
+           expected,
+           wanted
+           ));
+  endtask
+
+  // A case that is not reached fails, so that no case passes unjudged.
+  task automatic status_expect_idle(bit idle, string when);
+    logic [31:0] status;
+    apb.read(REG_STATUS, status);
+    if (status[0] !== idle)
+      fail($sformatf(
+           "ctrl_writes %s: STATUS.IDLE reads %0d %s, expected %0d, so the case was not reached",
+           ctrl_case,
+           status[0],
+           when,
+           idle
+           ));
+  endtask
+
+  // A write that is refused, or accepted, and changes nothing
+  task automatic ctrl_unchanged(logic [31:0] value, bit refused, logic [31:0] held);
+    ctrl_write(value, refused);
+    ctrl_expect(held, $sformatf("after the write of 0x%0h (%s)", value, ctrl_bits(value)));
+  endtask
+
+  task automatic test_ctrl_writes();
+    logic [31:0] session = CTRL_EN | CTRL_WRAP;
+    logic [31:0] size_low;
+    logic [31:0] wptr_before;
+    logic [31:0] wptr_after;
+    logic [31:0] status;
+    bit idle;
+
+    load_programs(max_records);
+    hold_cores(1'b1);
+    configure();
+
+    // CASE 4: disabled and idle, with both sink size halves 0. Only a write
+    // that sets EN is judged against the sink size.
+    ctrl_case = "case 4 (disabled, idle, sink size 0)";
+    apb.write(REG_SINK_SIZE_LO, 32'h0);
+    apb.write(REG_SINK_SIZE_HI, 32'h0);
+    apb.check(REG_SINK_SIZE_LO, 32'h0);
+    apb.check(REG_SINK_SIZE_HI, 32'h0);
+    status_expect_idle(1'b1, "before the writes");
+    ctrl_expect(32'h0, "before the writes");
+    ctrl_write(CTRL_SINK_AXI, 1'b0);
+    ctrl_expect(CTRL_SINK_AXI, "after the write of SINK_AXI");
+    ctrl_write(CTRL_SINK_AXI | CTRL_WRAP, 1'b0);
+    ctrl_expect(CTRL_SINK_AXI | CTRL_WRAP, "after the write of SINK_AXI|WRAP");
+    ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI, 1'b1, CTRL_SINK_AXI | CTRL_WRAP);
+    ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP, 1'b1, CTRL_SINK_AXI | CTRL_WRAP);
+    status_expect_idle(1'b1, "after the writes");
+    ctrl_write(32'h0, 1'b0);
+    ctrl_expect(32'h0, "after the write of 0");
+    apb.write(REG_SINK_SIZE_LO, sink_size);
+    apb.check(REG_SINK_SIZE_LO, sink_size);
+    apb.check(REG_SINK_SIZE_HI, 32'h0);
+
+    // CASE 2: EN set with no hart enabled, so no frame is written and
+    // STATUS.IDLE stays 1. A write with EN set while EN is set must keep
+    // SINK_AXI and WRAP, idle or not.
+    ctrl_case = "case 2 (EN set, no hart enabled, idle)";
+    apb.write(REG_HART_EN, 32'h0);
+    ctrl_write(CTRL_EN, 1'b0);
+    ctrl_expect(CTRL_EN, "after the enable");
+    core_cycles(100);
+    apb.read(REG_SINK_SIZE_LO, size_low);
+    if (size_low == 0) fail({"ctrl_writes ", ctrl_case, ": SINK_SIZE_LO reads 0"});
+    status_expect_idle(1'b1, "before the write of EN|WRAP");
+    ctrl_unchanged(CTRL_EN | CTRL_WRAP, 1'b1, CTRL_EN);
+    status_expect_idle(1'b1, "before the write of EN|SINK_AXI");
+    ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI, 1'b1, CTRL_EN);
+    status_expect_idle(1'b1, "before the write of EN|SINK_AXI|WRAP");
+    ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP, 1'b1, CTRL_EN);
+    status_expect_idle(1'b1, "before the write of EN");
+    ctrl_unchanged(CTRL_EN, 1'b0, CTRL_EN);
+    status_expect_idle(1'b1, "after the writes");
+    // A session that wrote no frame writes nothing.
+    ctrl_write(32'h0, 1'b0);
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    ctrl_expect(32'h0, "after the session with no hart ended");
+    apb.check(REG_SINK_WPTR_LO, 32'h0);
+
+    // CASE 1: a session with every hart in traffic. Writes with EN set and
+    // the session's SINK_AXI and WRAP are taken and change nothing, and
+    // writes that change either bit are refused.
+    ctrl_case = "case 1 (enabled, traffic)";
+    start_session(1'b1, 8'hff);
+    hold_cores(1'b0);
+    for (int round = 0; round < CTRL_ROUNDS; round++) begin
+      string when = $sformatf("in round %0d", round);
+      core_cycles(rng.between(150, 400));
+      if (any_core_finished())
+        fail($sformatf("ctrl_writes %s: a core model finished before round %0d", ctrl_case, round));
+      apb.read(REG_SINK_WPTR_LO, wptr_before);
+      status_expect_idle(1'b0, {"before the write of EN|WRAP ", when});
+      ctrl_unchanged(session, 1'b0, session);
+      status_expect_idle(1'b0, {"after the write of EN|WRAP ", when});
+      ctrl_unchanged(CTRL_EN, 1'b1, session);
+      ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP, 1'b1, session);
+      ctrl_unchanged(CTRL_EN | CTRL_SINK_AXI, 1'b1, session);
+      ctrl_unchanged(session, 1'b0, session);
+      apb.read(REG_SINK_WPTR_LO, wptr_after);
+      apb.read(REG_STATUS, status);
+      if (!status[2] && wptr_after < wptr_before)
+        fail($sformatf(
+             "ctrl_writes %s: SINK_WPTR fell from 0x%05h to 0x%05h %s without a wrap",
+             ctrl_case,
+             wptr_before,
+             wptr_after,
+             when
+             ));
+      note($sformatf(
+           "%s: round %0d, SINK_WPTR 0x%05h to 0x%05h", ctrl_case, round, wptr_before, wptr_after));
+    end
+    wait_cores_finished(200000);
+    hold_cores(1'b1);
+    core_cycles(20);
+
+    // CASE 3: a flush held open by a stopped clk_core. Writes with EN and
+    // FLUSH clear are taken and set SINK_AXI and WRAP, with FLUSH still 1.
+    ctrl_case = "case 3 (flush in progress)";
+    stop_core_clock();
+    ctrl_write(CTRL_FLUSH, 1'b0);
+    ctrl_expect(CTRL_FLUSH | CTRL_WRAP, "after the write of FLUSH");
+    status_expect_idle(1'b0, "before the writes");
+    ctrl_write(32'h0, 1'b0);
+    ctrl_expect(CTRL_FLUSH, "after the write of 0");
+    ctrl_write(CTRL_WRAP, 1'b0);
+    ctrl_expect(CTRL_FLUSH | CTRL_WRAP, "after the write of WRAP");
+    ctrl_write(CTRL_SINK_AXI, 1'b0);
+    ctrl_expect(CTRL_FLUSH | CTRL_SINK_AXI, "after the write of SINK_AXI");
+    ctrl_write(CTRL_SINK_AXI | CTRL_WRAP, 1'b0);
+    ctrl_expect(CTRL_FLUSH | CTRL_SINK_AXI | CTRL_WRAP, "after the write of SINK_AXI|WRAP");
+    ctrl_write(CTRL_WRAP, 1'b0);
+    ctrl_expect(CTRL_FLUSH | CTRL_WRAP, "after the write of WRAP");
+    status_expect_idle(1'b0, "after the writes");
+    start_core_clock();
+    apb.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE, 4000, idle);
+    ctrl_expect(CTRL_WRAP, "after the flush");
+    read_sink();
+    add_model_checks(1'b1);
+  endtask
+
   task automatic test_backpressure(int slow_half_ps, int phases, int phase_cycles = 2500);
     load_programs(max_records);
     hold_cores(1'b1);
@@ -4154,6 +4350,7 @@ module tb_top;
       "reset_core_enable", "reset_core_enable_ratio_low", "reset_core_enable_ratio_high":
       test_reset_core_enable();
       "cfg_while_enabled": test_cfg_while_enabled();
+      "ctrl_writes": test_ctrl_writes();
       "sink_backpressure": test_backpressure(6000, 8);
       "overflow_in_sync", "overflow_open_map": begin
         test_backpressure(100000, 8, 8000);
