@@ -1570,10 +1570,6 @@ module tb_top;
   endtask
 
   // CTRL WRITES
-  // The refusal rules of CTRL, each case judged on its own: writes with EN
-  // set while a session runs, while EN is set with no hart enabled, writes
-  // with EN and FLUSH clear while a flush is in progress, and writes while
-  // disabled with a sink size of 0. Every failure names its case.
   localparam logic [31:0] CTRL_FIELDS = CTRL_EN | CTRL_SINK_AXI | CTRL_WRAP | CTRL_FLUSH;
   localparam int CTRL_ROUNDS = 5;
   string ctrl_case;

@@ -476,12 +476,18 @@ module tb_sbt_regs;
     write_dcfg(hart, random_dcfg(), why);
   endtask
 
+  // The hart and, past two harts, the one two above it
+  function automatic logic [NUM_HARTS-1:0] hart_pair(int hart);
+    logic [NUM_HARTS-1:0] harts = NUM_HARTS'(1) << hart;
+    if (NUM_HARTS > 2) harts[(hart+2)%NUM_HARTS] = 1'b1;
+    return harts;
+  endfunction
+
   task automatic test_locks();
     int hart;
     logic [NUM_HARTS-1:0] enabled;
     hart = $urandom_range(0, NUM_HARTS - 1);
-    enabled = NUM_HARTS'(1) << hart;
-    if (NUM_HARTS > 2) enabled[(hart+2)%NUM_HARTS] = 1'b1;
+    enabled = hart_pair(hart);
 
     // Enabled harts refuse, the others accept.
     write_ok(REG_HART_EN, 32'(enabled), "HART_EN");
@@ -703,11 +709,8 @@ module tb_sbt_regs;
   endtask
 
   task automatic test_ctrl_writes();
-    int hart;
     logic [NUM_HARTS-1:0] harts;
-    hart  = $urandom_range(0, NUM_HARTS - 1);
-    harts = NUM_HARTS'(1) << hart;
-    if (NUM_HARTS > 2) harts[(hart+2)%NUM_HARTS] = 1'b1;
+    harts = hart_pair($urandom_range(0, NUM_HARTS - 1));
 
     write_ok(REG_HART_EN, 32'h0, "HART_EN");
     read_check(REG_CTRL, 32'h0, "CTRL before the CTRL writes");
