@@ -284,7 +284,7 @@ Write-data bits above a register's fields are ignored and read 0, and
 the range checks below apply to the field value (a SYNC_PER write of
 0x20010 sets 16). CTRL.FLUSH is W1, written with 1 only. A write of 0
 leaves it unchanged, and it reads 1 from a FLUSH write, or a write that
-clears EN, until the block has drained (see Control).
+clears EN while EN is set, until the block has drained (see Control).
 
 The reset value of HART_CFG is VA 64, BMAP 32, JTC 0, RAS 0, PRIV 0xF and
 STALL_EN 0. PRIV bit p traces blocks of privilege p. HART_DCFG sets the
@@ -321,10 +321,11 @@ complete with PSLVERR high and change nothing:
   or above 65536, STALL_LIMIT of 0, OVF_SPACE of 0 or above 128, a
   SINK_BASE_LO or SINK_SIZE_LO with any of bits 11:0 set, a CMP_CTRL with
   RANGE01 and ADDR1 both not 0, or with RANGE23 and ADDR3 both not 0
-* a CTRL write that sets EN while STATUS.IDLE is 0 or a flush is in
-  progress, or that sets EN with SINK_AXI set and a sink size of 0
-* a CTRL write with EN set while EN is already set that changes SINK_AXI
-  or WRAP
+* a CTRL write with FLUSH clear that sets EN from 0 while STATUS.IDLE
+  is 0 or a flush is in progress, or that sets EN from 0 with SINK_AXI set
+  and a sink size of 0
+* a CTRL write with FLUSH clear and EN set while EN is already set that
+  changes SINK_AXI or WRAP
 
 A refused read returns 0. HART_EN bits of absent harts read 0 and are
 ignored. The register file adds no wait states, so a register transfer
@@ -350,13 +351,13 @@ fall does not change how those groups are filtered or encoded.
 A CTRL write with FLUSH set, or one that clears EN while EN is set, ends
 the session. A write with FLUSH set never starts a session, whatever EN
 holds. EN clears at once, and the SINK_AXI and WRAP bits of that write are
-ignored. Each enabled hart receives a stop marker, writes its
-partial map, its jump count and a STOP (when it had an open trace) and
-pads its stream to a frame boundary. When every hart has drained, the
-funnel closes the open segment with filler frames and its index frame,
-and the sink completes every write. FLUSH then reads 0 and IDLE reads 1.
-A segment is open once its first frame is written, so a session that wrote
-no frame writes nothing.
+ignored, so CTRL keeps the ones it held. Each enabled hart receives a stop
+marker, writes its partial map, its jump count and a STOP (when it had an
+open trace) and pads its stream to a frame boundary. When every hart has
+drained, the funnel closes the open segment with filler frames and its
+index frame, and the sink completes every write. FLUSH then reads 0 and
+IDLE reads 1. A segment is open once its first frame is written, so a
+session that wrote no frame writes nothing.
 Clearing one HART_EN bit while EN stays set stops that hart in the same
 way, without closing the segment.
 
