@@ -562,6 +562,39 @@ passes on the present tree.
      - 50% and 50% for 80% and 20%
      - pass
 
+Tests of a planted register fault
+---------------------------------
+
+The fault below passed every test of the CI list, so ``ctrl_writes`` and
+the CTRL case of ``unit-regs`` were added for it. It is a deliberate test
+bug in ``sbt_regs.v``, applied only to a copy of the present tree outside
+the make targets. The condition that picks the checks of a CTRL write
+that sets EN from 0 reads ``||`` for ``&&``, so a write with EN set while
+EN is set, or any write while EN is clear, is judged as an enable. Before
+the new tests, ``unit-regs`` and ``cfg_while_enabled`` (seed 21),
+``flush_sequence`` (28), ``debugger_bringup`` (45) and
+``flush_core_stopped`` (38) all passed on the faulty copy. The fault is
+not a row of the mutant table, which holds drawn rows only, so CI runs
+the two tests but not the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - first failure on the faulty copy
+     - present tree
+   * - ctrl_writes, seed 321
+     - disabled and idle with a sink size of 0, a write of SINK_AXI
+       refused. Each other case fails as well: with EN set and no hart
+       enabled, changes of SINK_AXI or WRAP accepted; in traffic, EN|WRAP
+       refused in every round; during a flush, a write of 0 refused
+     - pass
+   * - unit-regs
+     - eight harts, seed 1, 148 errors, the first a write of SINK_AXI
+       refused while disabled with a sink size of 0
+     - 9 runs pass
+
 Coverage, proofs and mutants
 ----------------------------
 
