@@ -601,7 +601,7 @@ Coverage, proofs and mutants
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
 list, with the cover points of the checkers. In the CI run of the present
 tree (Continuous integration) it reached lines 765 of 766 (99.9%) and
-branches 704 of 710 (99.2%). Every one of the 58 cover points is reached,
+branches 707 of 710 (99.6%). Every one of the 58 cover points is reached,
 the 22 range points of the configuration sweep among them, which include
 each data mode and each table size. The packer's pad request against a
 carry above 24 bytes is reached by the packer bench, whose data is
@@ -772,12 +772,11 @@ step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
 empty HOME, package installation included, and every step passed. The
-8-core run is of the present tree before its last test (99 top-level and
-encoder runs, 573 model tests, every unit bench, the proofs and all 115
-mutant rows). It ran beside the fabric side's second layout, which took
-seven cores until its detailed router, and its summary line gives 2,892 s
-and 15,170 s for the steps of ``make ci``. The
-2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
+8-core run is of the present tree (107 top-level and encoder runs, one
+of them the listed known failure, 573 model tests, every unit bench, the
+proofs and all 115 mutant rows), with nothing else running on the
+machine, and its summary line gives 2,563 s and 18,555 s for the steps of
+``make ci``. The 2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
 ``make pnr`` and has not been repeated on this tree.
 
 .. list-table::
@@ -789,11 +788,11 @@ and 15,170 s for the steps of ``make ci``. The
      - processor time
      - steps, wall and processor time
    * - 8
-     - 48.3 minutes
-     - 15,170 s
-     - formal 1,251 s and 2,683 s, test 2,383 s and 4,005 s, units 352 s
-       and 655 s, mutants 2,487 s and 7,737 s, elab 37 s, lint 26 s,
-       coverage 36 s
+     - 42.9 minutes
+     - 18,555 s
+     - formal 1,214 s and 3,275 s, test 2,042 s and 5,063 s, units 390 s
+       and 875 s, mutants 2,128 s and 9,225 s, elab 57 s, lint 40 s,
+       coverage 44 s
    * - 2 (``taskset -c 0,1``)
      - 49.7 minutes
      - 5,812 s
@@ -801,7 +800,3 @@ and 15,170 s for the steps of ``make ci``. The
        and 319 s, mutants 1,335 s and 2,612 s, elab 15 s, lint 9 s,
        coverage 18 s. ``make pnr`` was pinned to the other six cores.
 
-The 8-core run was made before ``ovf_space_half_frame`` and the
-OVF_SPACE case of the register bench joined the tree. Both were run on
-their own afterwards and pass (``make test TEST=ovf_space_half_frame
-SEED=47``, ``make unit-regs``).
