@@ -78,12 +78,14 @@ module sbt_enc_fifo (
   reg  [          FLAGS-1:0] sbt_fifo_entry_flags;
   reg  [SBT_FAB_DRAIN_W-1:0] sbt_fifo_wr_drain_count;
   reg                        sbt_fifo_wr_busy;
+  reg                        sbt_fifo_wr_ack;
   reg                        sbt_fifo_wr_back_idle;  // back_idle a cycle late
   wire                       sbt_fifo_wr_open;
   wire                       sbt_fifo_wr_store;
   wire                       sbt_fifo_wr_store_even;
   wire                       sbt_fifo_wr_store_odd;
   wire                       sbt_fifo_wr_accept;
+  wire                       sbt_fifo_wr_stopped;
   wire                       sbt_fifo_wr_drained;
   wire [          PTR_W-1:0] sbt_fifo_wr_rd_bin;
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_bin;
@@ -119,6 +121,7 @@ module sbt_enc_fifo (
   wire                       sbt_fifo_rd_peer_up;
   wire                       sbt_fifo_rd_active;
   wire                       sbt_fifo_rd_busy;
+  wire                       sbt_fifo_rd_ack;
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_gray;
   wire [          OVF_W-1:0] sbt_fifo_rd_ovf_gray;
   reg  [          OVF_W-1:0] sbt_fifo_rd_ovf_gray_s3;
@@ -240,14 +243,23 @@ module sbt_enc_fifo (
     end
   end
 
-  assign sbt_fifo_wr_drained = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle &
-      (sbt_fifo_wr_ptr == sbt_fifo_wr_rd_ptr);
+  // The encoder has stopped once its enable is low, the settle count has
+  // run and it is idle, which it is only after its stop marker. It has
+  // drained once the fabric has also read every word of the FIFO.
+  assign sbt_fifo_wr_stopped = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle;
+  assign sbt_fifo_wr_drained = sbt_fifo_wr_stopped & (sbt_fifo_wr_ptr == sbt_fifo_wr_rd_ptr);
 
+  // Two flags cross to the fabric side. The acknowledge paces the enable
+  // handshake, and a new enable only waits for the encoder to stop, so
+  // words of the session before can still be in the FIFO when it starts
+  // again. The busy flag tells the fabric side that the hart has drained.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_fifo_wr_busy <= 1'b0;
+      sbt_fifo_wr_ack  <= 1'b0;
     end else begin
       sbt_fifo_wr_busy <= sbt_fifo_wr_enable | ~sbt_fifo_wr_drained;
+      sbt_fifo_wr_ack  <= sbt_fifo_wr_enable | ~sbt_fifo_wr_stopped;
     end
   end
 
@@ -506,9 +518,17 @@ module sbt_enc_fifo (
 
   // ENABLE HANDSHAKE
   // The request changes only after the core has answered the last change,
-  // so a short enable pulse is never lost and a restart waits for the drain
-  // of the session before it. It stays low while the core side is down, so
+  // so a short enable pulse is never lost and a restart waits for the
+  // encoder to stop after the session before it, but not for the fabric to
+  // read that session's words. It stays low while the core side is down, so
   // a core that comes up unseen never catches a stale pulse.
+  sbt_sync_cell u_ack_sync (
+      .clk  (clk_fabric),
+      .rst_n(rst_fabric_n),
+      .d    (sbt_fifo_wr_ack),
+      .q    (sbt_fifo_rd_ack)
+  );
+
   sbt_sync_cell u_busy_sync (
       .clk  (clk_fabric),
       .rst_n(rst_fabric_n),
@@ -521,13 +541,15 @@ module sbt_enc_fifo (
       sbt_fifo_rd_en_req <= 1'b0;
     end else if (!sbt_fifo_rd_peer_up) begin
       sbt_fifo_rd_en_req <= 1'b0;
-    end else if (fifo_enable && !sbt_fifo_rd_busy && sbt_fifo_rd_active) begin
+    end else if (fifo_enable && !sbt_fifo_rd_ack && sbt_fifo_rd_active) begin
       sbt_fifo_rd_en_req <= 1'b1;
-    end else if (!fifo_enable && sbt_fifo_rd_busy) begin
+    end else if (!fifo_enable && sbt_fifo_rd_ack) begin
       sbt_fifo_rd_en_req <= 1'b0;
     end
   end
 
+  // The hart is done once it is stopped and every word it wrote has left
+  // the FIFO and the stager.
   assign fifo_done = ~sbt_fifo_rd_en_req & (~sbt_fifo_rd_peer_up | (~sbt_fifo_rd_busy &
       ~sbt_fifo_rd_valid_s1 & (sbt_fifo_stage_count == 2'd0)));
 
