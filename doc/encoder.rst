@@ -427,6 +427,27 @@ takes a whole frame a cycle.
 - While the other side is down, each side clears its own pointer, and the
   read side also empties the stager.
 
+The hart's enable crosses to the encoder as a request
+(``sbt_fifo_rd_en_req``) that the fabric side changes only after the core
+side has answered its last change, so a short enable or disable is never
+lost. The core side answers with two flags, each through its own two-flop
+synchronizer:
+
+- The acknowledge (``sbt_fifo_wr_ack``) is high while the encoder is
+  enabled or has not yet stopped. It has stopped once ``enc_idle`` is high
+  and a settle count of four core cycles has run since the enable fell,
+  which covers the cycles that ``enc_idle`` takes to fall when a STOP is
+  owed. Only the acknowledge paces the request.
+- The busy flag (``sbt_fifo_wr_busy``) is high in the same cases and
+  also while the FIFO holds words. ``fifo_done`` is high while the request
+  is low and either this flag is low with the stager empty or the core
+  side is down. The flush, STATUS.IDLE and the lock on the hart's
+  configuration registers wait for it.
+
+A hart enabled again therefore starts once its encoder has stopped, while
+the funnel may still be reading frames of the earlier session, and the
+new words follow them in the FIFO.
+
 ``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
 with the boundary delays of the SDC on every boundary port (Port delays
 below). Sign-off, section Synthesis before placement, gives its figures.

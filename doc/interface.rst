@@ -600,9 +600,8 @@ stays low until every queue is at or above it. ``stall`` is low during a
 drop, and from a fabric-domain reset until the hart's crossing has come
 up again (see Resets). As long as the core honours ``stall``, no group is
 dropped in stall mode before STALL_LIMIT expires, even with the FIFO held
-full and two trap records in every group. A hart enabled again while its
-queues still hold more than the thresholds allow can drop groups in its
-first cycles. Groups that still find no credit are dropped as above.
+full and two trap records in every group. Groups that still find no
+credit are dropped as above.
 
 Encoder FIFO writes
 -------------------
@@ -821,9 +820,15 @@ hart with identical logic.
      - fabric to core
      - level synchronizer with handshake
      - ``make formal-fifo``, top-level enable and reset tests
-   * - encoder busy, the enable acknowledge (``sbt_fifo_wr_busy``)
+   * - enable acknowledge, encoder enabled or not yet stopped
+       (``sbt_fifo_wr_ack``)
      - core to fabric
      - level synchronizer with handshake
+     - ``make formal-fifo``, top-level enable tests
+   * - encoder busy, not yet stopped or FIFO not empty
+       (``sbt_fifo_wr_busy``)
+     - core to fabric
+     - level synchronizer
      - ``make formal-fifo`` (done never ahead of data)
    * - overflow count (``ovf_count_gray``)
      - core to fabric
@@ -923,6 +928,11 @@ HART_EN change while enabled            a set bit starts the hart with an
                                         order, however short, because the
                                         crossing waits for the encoder's
                                         answer to the previous one
+HART_EN bit set while the hart drains   the hart starts once its encoder has
+                                        written everything of the earlier
+                                        session into the FIFO, without waiting
+                                        for the funnel to read it, and its new
+                                        frames follow the earlier ones
 start and stop on one block             the block is traced and the trace
                                         stops after it
 stop and start on consecutive blocks    trace goes on, with no STOP or SYNC
