@@ -494,7 +494,7 @@ interval that held items.
      - high
      - While the data mode is on, every barrier is counted in the data queue (in the item entries, or one count entry for a group with barriers and no item). The compressor writes one token a barrier, and the former writes barrier k only after token k and takes nothing past token k before writing it.
      - dt_overflow, dt_overflow_recovery, dt_disable_during_drop and dt_cmp_range at the top level, the barrier-only and late-token cases of unit-former, and formal-former, which includes empty intervals
-     - met. dt_overflow and dt_cmp_range match the model byte for byte and decode every hart, unit-former passes, and formal-former proves the take rule unbounded and the stream intervals to depth 10. dt_overflow_recovery requires recovery groups that hold traced loads or stores and passes. dt_disable_during_drop has not been run on this tree (known issues)
+     - met. dt_overflow and dt_cmp_range match the model byte for byte and decode every hart, unit-former passes, and formal-former proves the take rule unbounded and the stream intervals to depth 10. dt_overflow_recovery requires recovery groups that hold traced loads or stores and passes. dt_disable_during_drop requires a session reopened after its stop marker whose first admitted group holds a traced load or store, and passes
    * - R35
      - Close markers as entries of their own let one group need more entries than its four banks take in a cycle. Three loads, an ecall's trap record and a handler store make five, and up to eight with four barriers. The depth and the stall threshold counted four a group, and the periodic sync, placed after admission, wrote its close with no credit.
      - high
