@@ -301,6 +301,11 @@ fifo_ratio_fast_SET := $(FIFO_RATIO_SET) 1.data_mode=3 core_half_ps=1250 fabric_
 fifo_ratio_slow_PROGS := recur_tree interp_table
 fifo_ratio_slow_SET := $(FIFO_RATIO_SET) 0.data_mode=3 1.data_mode=3 core_half_ps=1000 \
   fabric_half_ps=2500
+# Harts 0 to 6 with data trace keep their FIFOs full behind a slow AXI sink,
+# and hart 7 is enabled again with most of its first session still queued.
+reenable_backlog_PROGS := $(MEASURED)
+reenable_backlog_SET := va=64 sync_per=64 stall_en=1 stall_limit=65535 group_instructions=8 \
+  data_mode=3 7.va=48 7.data_mode=0 max_records=6000
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)

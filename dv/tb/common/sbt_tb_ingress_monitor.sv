@@ -147,9 +147,11 @@ module sbt_tb_ingress_monitor (
       if (mark_stop === 1'b1) begin
         put("S", cycle);
         stop_marks[hart]++;
+        stop_mark_cycle[hart] = cycle;
       end
       if (present === 1'b1) begin
         present_groups[hart]++;
+        decided_cycle[hart] = cycle;
         if (admit === 1'b1) begin
           put("A", cycle);
           admits[hart]++;

@@ -59,6 +59,8 @@ package sbt_tb_pkg;
   longint unsigned expect_admit_cycle[MAX_HARTS];  // group that must be admitted
   longint unsigned latency_low[MAX_HARTS] = '{default: '1};
   longint unsigned latency_high[MAX_HARTS];
+  longint unsigned decided_cycle[MAX_HARTS];  // logged cycle of the last decided group
+  longint unsigned stop_mark_cycle[MAX_HARTS];  // logged cycle of the last stop marker
 
   // Memory record cases, counted by the core models as they drive
   longint unsigned memory_loads[MAX_HARTS];

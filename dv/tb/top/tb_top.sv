@@ -1211,6 +1211,7 @@ module tb_top;
   // judged right after loading.
   bit cover_per_hart;
   bit priv_filtered[HARTS];
+  bit session_gap[HARTS];  // groups presented while disabled between two sessions
 
   function automatic void note_priv_filters();
     for (int h = 0; h < hart_count; h++) begin
@@ -1236,7 +1237,7 @@ module tb_top;
       cores[h].close_log();
       // A filtered trace need not reach the last retired PC.
       if (!cut && !full && whole_trace(h))
-        coverage = (wrapped || drops[h] != 0) ? COVER_LAST : COVER_EXACT;
+        coverage = (wrapped || drops[h] != 0 || session_gap[h]) ? COVER_LAST : COVER_EXACT;
       if (decode && commits_path[h] != "" && enabled_groups[h] != 0) begin
         add_hart_checks(h, cfg_json[h], wptr_arg, elf_path[h], commits_path[h],
                         cores[h].session_skip, coverage, 1'b1, triggers, trace_name);
@@ -4262,6 +4263,264 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  // RE-ENABLE BEHIND A BACKLOG
+  // Harts 0 to 6 keep their FIFOs full behind a slow AXI sink, so hart 7, at
+  // weight 0, gets one frame in each round of 113. It writes a short stream,
+  // is disabled and is enabled again about 480 core cycles later, with most
+  // of its first session still queued. The enable must not wait for that
+  // session to reach the sink.
+  localparam int REENABLE_HART = 7;
+  localparam logic [7:0] REENABLE_OTHERS = 8'h7f;
+  localparam logic [63:0] REENABLE_SINK_BASE = 64'h0000_0001_0000_0000;
+  localparam logic [31:0] REENABLE_SINK_SIZE = 32'h4000_0000;
+  localparam logic [31:0] REENABLE_WEIGHTS = 32'h0fff_ffff;  // 15 for harts 0 to 6, 0 for hart 7
+  localparam int REENABLE_BUBBLE_PERCENT = 5;
+  localparam int REENABLE_QUIET_CYCLES = 1000;
+  localparam longint unsigned REENABLE_STREAM_WORDS = 24;  // about 195 bytes with the packer's carry
+  localparam int REENABLE_STREAM_LIMIT = 5000;
+  localparam int REENABLE_IDLE_CYCLES = 100;
+  localparam int REENABLE_GAP_CYCLES = 477;
+  localparam int REENABLE_WAIT_CYCLES = 8000;
+  localparam int REENABLE_TRACED_CYCLES = 300;
+  localparam int STOP_MARKER_CORE_CYCLES = 32;
+  localparam logic [3:0] REASON_ENABLE = 4'd1;
+
+  // The memory model holds only the first 4 MB of the 1 GB window, because
+  // the whole window would take over a gigabyte of host memory. The session
+  // writes far less, and a burst past the model fails as outside the window.
+  localparam longint unsigned REENABLE_MODEL_BYTES = 64'h0040_0000;
+
+  task automatic hold_core(int hart, bit value);
+    @(negedge clk_core);
+    cores[hart].hold = value;
+  endtask
+
+  // Frames of the hart ahead of its last SYNC of reason enable, which opens
+  // the second session, and how many of them lie below each beat count. No
+  // such SYNC gives -1 frames.
+  function automatic void first_session_frames(int hart, longint unsigned beats_disable,
+                                               longint unsigned beats_enable, output int frames,
+                                               output int sunk_disable, output int sunk_enable);
+    int offsets[$];
+    frames = -1;
+    sunk_disable = 0;
+    sunk_enable = 0;
+    for (int base = 0; base + SEGMENT_BYTES <= image_bytes; base += SEGMENT_BYTES) begin
+      for (int slot = 0; slot < data_frames; slot++) begin
+        logic [3:0] code = image[base+496+slot/2][4*(slot%2)+:4];
+        int frame = base + 16 * slot;
+        if (int'(code[2:0]) != hart || (code[3] && image[frame] == 8'h00)) continue;
+        if (code[3] && image[frame][7:4] == REASON_ENABLE) begin
+          frames = offsets.size();
+          sunk_disable = 0;
+          sunk_enable = 0;
+          foreach (offsets[i]) begin
+            if (64'(offsets[i] / frame_bytes) < beats_disable) sunk_disable++;
+            if (64'(offsets[i] / frame_bytes) < beats_enable) sunk_enable++;
+          end
+        end
+        offsets.push_back(frame);
+      end
+    end
+  endfunction
+
+  task automatic test_reenable_backlog();
+    int hart = REENABLE_HART;
+    int waited;
+    longint unsigned stops_before;
+    longint unsigned admits_before;
+    longint unsigned drops_before;
+    longint unsigned disable_cycle;
+    longint unsigned marker_cycle;
+    longint unsigned enable_cycle;
+    longint unsigned transfer_end;
+    longint unsigned marker_end;
+    longint unsigned window_end;
+    longint unsigned decided;
+    longint unsigned beats_disable;
+    longint unsigned beats_enable;
+    bit marker_seen;
+    bit traced;
+    bit dropped;
+    int frames;
+    int sunk_disable;
+    int sunk_enable;
+    string windows;
+
+    load_programs(max_records);
+    for (int h = 0; h < HARTS; h++)
+      cores[h].bubble_percent = REENABLE_OTHERS[h] ? REENABLE_BUBBLE_PERCENT : 0;
+    hold_cores(1'b1);
+    sink_size = REENABLE_SINK_SIZE;
+    random_weights = 1'b0;
+    funnel_weight = REENABLE_WEIGHTS;
+    axi.aw_ready_percent = 100;
+    axi.w_ready_percent = 50;
+    axi.min_latency = 1;
+    axi.max_latency = 4;
+    axi_stop_mode = 1'b1;
+    stall_limit_check = 1'b1;
+    configure();
+    apb.write(REG_SINK_BASE_LO, REENABLE_SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, REENABLE_SINK_BASE[63:32]);
+    apb.check(REG_SINK_BASE_LO, REENABLE_SINK_BASE[31:0]);
+    apb.check(REG_SINK_BASE_HI, REENABLE_SINK_BASE[63:32]);
+    axi.open_window(REENABLE_SINK_BASE, REENABLE_MODEL_BYTES);
+    apb.write(REG_HART_EN, 32'hff);
+    apb.write(REG_CTRL, CTRL_EN | CTRL_SINK_AXI);
+    apb.check(REG_CTRL, CTRL_EN | CTRL_SINK_AXI, CTRL_EN | CTRL_WRAP | CTRL_SINK_AXI);
+    fifo_watch = 1'b1;
+    @(negedge clk_core);
+    for (int h = 0; h < HARTS; h++) if (REENABLE_OTHERS[h]) cores[h].hold = 1'b0;
+
+    // FIRST SESSION OF HART 7
+    core_cycles(REENABLE_QUIET_CYCLES);
+    hold_core(hart, 1'b0);
+    waited = 0;
+    while (fifo_words[hart] < REENABLE_STREAM_WORDS && waited < REENABLE_STREAM_LIMIT) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    hold_core(hart, 1'b1);
+    note($sformatf(
+         "hart %0d: %0d groups in %0d cycles, %0d FIFO words written",
+         hart,
+         cores[hart].groups_driven,
+         waited,
+         fifo_words[hart]
+         ));
+    if (fifo_words[hart] < REENABLE_STREAM_WORDS)
+      fail($sformatf(
+           "hart %0d wrote only %0d FIFO words in %0d cycles, so the case was not reached",
+           hart,
+           fifo_words[hart],
+           REENABLE_STREAM_LIMIT
+           ));
+    core_cycles(REENABLE_IDLE_CYCLES);
+
+    // DISABLE
+    stops_before = stop_marks[hart];
+    apb.write(REG_HART_EN, 32'(REENABLE_OTHERS));
+    disable_cycle = core_cycle;
+    beats_disable = axi.w_transfers;
+    core_cycles(REENABLE_GAP_CYCLES);
+    marker_seen  = stop_marks[hart] != stops_before;
+    marker_cycle = stop_mark_cycle[hart];
+    if (!marker_seen)
+      fail($sformatf(
+           "hart %0d: no stop marker in the %0d cycles after the disable of cycle %0d",
+           hart,
+           REENABLE_GAP_CYCLES,
+           disable_cycle
+           ));
+
+    // RE-ENABLE
+    // Hart 7 presents from just before the transfer, so a group falls in
+    // every cycle around the enable.
+    admits_before = admits[hart];
+    drops_before  = drops[hart];
+    hold_core(hart, 1'b0);
+    apb.write(REG_HART_EN, 32'hff);
+    enable_cycle = core_cycle;
+    beats_enable = axi.w_transfers;
+    traced = 1'b0;
+    fork
+      begin
+        fabric_cycles(ENABLE_FABRIC_CYCLES);
+        do @(negedge clk_core); while (enable_window[hart]);
+        transfer_end = core_cycle;
+      end
+      begin
+        waited = 0;
+        while (!traced && waited < REENABLE_WAIT_CYCLES) begin
+          @(posedge clk_core);
+          waited++;
+          if (admits[hart] != admits_before || drops[hart] != drops_before) begin
+            traced  = 1'b1;
+            dropped = drops[hart] != drops_before;
+            decided = decided_cycle[hart];
+          end
+        end
+      end
+    join
+    if (traced) core_cycles(REENABLE_TRACED_CYCLES);
+
+    // The window cut from the commit log keeps the groups presented while
+    // hart 7 was disabled, so its decode is held only to the last PC.
+    session_gap[hart] = 1'b1;
+
+    // FLUSH
+    hold_cores(1'b1);
+    core_cycles(20);
+    fifo_watch = 1'b0;
+    for (int h = 0; h < HARTS; h++)
+      if (REENABLE_OTHERS[h] && cores[h].finished())
+        fail($sformatf("hart %0d ran out of records before the flush", h));
+    flush_session();
+    read_axi_sink();
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    check_no_overflow();
+
+    // STATE REACHED
+    first_session_frames(hart, beats_disable, beats_enable, frames, sunk_disable, sunk_enable);
+    note($sformatf(
+         "hart %0d: %0d frames before its SYNC of reason enable, %0d in the sink at the disable, %0d at the re-enable",
+         hart,
+         frames,
+         sunk_disable,
+         sunk_enable
+         ));
+    if (frames < 0) fail($sformatf("hart %0d: no SYNC of reason enable in the sink", hart));
+    else if (sunk_enable >= frames)
+      fail($sformatf(
+           "hart %0d: %0d of its %0d first-session frames were in the sink at the re-enable, so the case was not reached",
+           hart,
+           sunk_enable,
+           frames
+           ));
+
+    // ENABLE WINDOWS
+    marker_end = marker_seen ? marker_cycle + 64'(STOP_MARKER_CORE_CYCLES) : 0;
+    window_end = (marker_end > transfer_end) ? marker_end : transfer_end;
+    windows = $sformatf(
+        "HART_EN written at cycle %0d, enable windows ended at cycle %0d (%0d from the write, %0d from the stop marker of cycle %0d)",
+        enable_cycle,
+        window_end,
+        transfer_end,
+        marker_end,
+        marker_cycle
+    );
+    if (!traced)
+      fail($sformatf(
+           "hart %0d: no SYNC of reason enable, no group traced within %0d cycles of the write. %s",
+           hart,
+           REENABLE_WAIT_CYCLES,
+           windows
+           ));
+    else if (dropped)
+      fail($sformatf(
+           "hart %0d: first group traced after the re-enable dropped at cycle %0d. %s",
+           hart,
+           decided,
+           windows
+           ));
+    else if (decided > window_end)
+      fail($sformatf(
+           "hart %0d: SYNC of reason enable decided at the group of cycle %0d, after the windows. %s",
+           hart,
+           decided,
+           windows
+           ));
+    else
+      note($sformatf(
+           "hart %0d: SYNC of reason enable decided at the group of cycle %0d. %s",
+           hart,
+           decided,
+           windows
+           ));
+    add_model_checks(1'b1);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -4381,6 +4640,7 @@ module tb_top;
       "funnel_weights_two": test_funnel_weights(8'h03);
       "fifo_ratio_fast": test_fifo_ratio(1'b0);
       "fifo_ratio_slow": test_fifo_ratio(1'b1);
+      "reenable_backlog": test_reenable_backlog();
       "cmp_first_groups": test_first_groups();
       "reset_fabric_restart": test_reset_fabric_restart();
       "dt_all_programs", "dt_loads_only", "dt_stores_only", "dt_sv39_upper", "dt_stride_sync":
