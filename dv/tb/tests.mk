@@ -306,6 +306,12 @@ fifo_ratio_slow_SET := $(FIFO_RATIO_SET) 0.data_mode=3 1.data_mode=3 core_half_p
 reenable_backlog_PROGS := $(MEASURED)
 reenable_backlog_SET := va=64 sync_per=64 stall_en=1 stall_limit=65535 group_instructions=8 \
   data_mode=3 7.va=48 7.data_mode=0 max_records=6000
+# Hart 7 in drop mode with data trace and no table, behind seven replaying
+# harts that stall on full FIFOs, and OVF_SPACE 16 so that its overflow
+# markers come twice as often
+reenable_full_queues_PROGS := $(MEASURED)
+reenable_full_queues_SET := va=48 bmap=16 jtc=8 ras=8 data_mode=3 data_table=16 stall_en=1 \
+  stall_limit=65535 group_instructions=8 ovf_space=16 7.stall_en=0 7.data_table=0 max_records=100000
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)

@@ -4178,6 +4178,283 @@ module tb_top;
     end
   endtask
 
+  // RE-ENABLE BEHIND FULL QUEUES
+  // Hart 7 drops at funnel weight 0 behind seven replaying harts at weight
+  // 15 that stall on full FIFOs, into a slow system-memory sink. It is
+  // disabled just after an overflow marker, while the groups admitted since
+  // then owe more bytes than its FIFO has room for, and enabled again 50 to
+  // 100 core cycles after its stop marker. The first traced group after the
+  // enable is held to the enable windows.
+  localparam int PROBE_HART = 7;
+  localparam logic [31:0] PROBE_WEIGHTS = 32'h0fff_ffff;  // hart 7 at 0, the rest at 15
+  localparam logic [7:0] PROBE_OTHERS = 8'h7f;
+  localparam int PROBE_LEAD_CYCLES = 10;  // latest disable after the overflow marker
+  localparam int PROBE_SYNC_LIMIT = 300000;
+  localparam int PROBE_AFTER_CYCLES = 2000;
+
+  // Item k of the hart goes to base plus k strides. Consecutive traced items
+  // then differ by at least 2^28, and the first after a barrier lies above
+  // 2^40, so at TABLE 0 every DADDR holds at least 5 bytes.
+  localparam logic [63:0] PROBE_DATA_BASE = 64'h0000_0100_0000_0000;
+  localparam logic [63:0] PROBE_DATA_STRIDE = 64'h0000_0000_1000_0001;
+  localparam int PROBE_DADDR_BYTES = 5;
+  localparam int PROBE_ITEM_WRAP = 1 << 18;  // keeps every address below 2^47
+
+  int probe_item;
+
+  function automatic record_queue_t probe_group(synth_stream stream);
+    record_queue_t group;
+    record_t first = stream.block(KIND_NONE, 4);
+    record_t second = stream.block(KIND_BRANCH, 4, rng.chance(50));
+    int items = rng.between(1, 4);
+    for (int i = 0; i < items; i++) begin
+      logic [63:0] address = PROBE_DATA_BASE + 64'(probe_item) * PROBE_DATA_STRIDE;
+      probe_item = (probe_item + 1) % PROBE_ITEM_WRAP;
+      if (i < 2) add_memory(first, 4 * i, rng.chance(40), address);
+      else add_memory(second, 4 * (i - 2), rng.chance(40), address);
+    end
+    group.push_back(first);
+    group.push_back(second);
+    return group;
+  endfunction
+
+  task automatic test_reenable_full_queues();
+    longint unsigned group_cycles[$];
+    int group_items[$];
+    longint unsigned seen_groups = present_groups[PROBE_HART];
+    longint unsigned seen_admits = admits[PROBE_HART];
+    longint unsigned seen_drops = drops[PROBE_HART];
+    longint unsigned seen_ovf = ovf_marks[PROBE_HART];
+    longint unsigned seen_stops = stop_marks[PROBE_HART];
+    longint unsigned latency = 0;
+    longint unsigned items_admitted = 0;  // since the last overflow marker
+    longint unsigned marker_words = 0;
+    bit fifo_was_full = 1'b0;
+    int free_words = FIFO_DEPTH_WORDS;
+    int step = 0;
+    int lead = rng.between(PROBE_LEAD_CYCLES / 2, PROBE_LEAD_CYCLES);
+    int gap = rng.between(50, 100);
+    longint unsigned marker_cycle = 0;
+    longint unsigned disable_cycle = 0;
+    longint unsigned stop_cycle = 0;
+    longint unsigned stop_decided = 0;
+    longint unsigned enable_cycle = 0;
+    longint unsigned window_cycle = 0;
+    longint unsigned window_end = 0;
+    longint unsigned traced_cycle = 0;
+    longint unsigned sync_cycle = 0;
+    longint unsigned untraced_late = 0;
+    int stop_free = 0;
+    longint unsigned stop_words = 0;
+    longint owed = 0;
+    bit traced_admitted = 1'b0;
+    bit drop_before_stop = 1'b0;
+    bit reached = 1'b0;
+    longint unsigned done_cycle = 0;
+    longint unsigned step_limit = core_cycle + 64'(PROBE_SYNC_LIMIT);
+
+    // System-memory sink
+    sink_size = 32'h0010_0000;
+    random_weights = 1'b0;
+    funnel_weight = PROBE_WEIGHTS;
+    axi.aw_ready_percent = rng.between(50, 95);
+    axi.w_ready_percent = rng.between(15, 50);
+    axi.min_latency = 2;
+    axi.max_latency = 8;
+    note($sformatf(
+         "AXI: AWREADY %0d%%, WREADY %0d%%, responses after %0d to %0d cycles",
+         axi.aw_ready_percent,
+         axi.w_ready_percent,
+         axi.min_latency,
+         axi.max_latency
+         ));
+
+    // Replay on the others, synthetic groups every cycle on the probed hart
+    for (int h = 0; h < HARTS; h++) begin
+      cores[h].bubble_percent = 0;
+      if (!PROBE_OTHERS[h]) continue;
+      if (retire_path[h] == "") fail($sformatf("hart %0d: no +retire%0d", h, h));
+      else void'(cores[h].load_retire(retire_path[h], max_records));
+    end
+    elf_path[PROBE_HART] = "";
+    commits_path[PROBE_HART] = "";
+    for (int g = 0; g < 4; g++) cores[PROBE_HART].push_group(probe_group(synth[PROBE_HART]));
+
+    hold_cores(1'b1);
+    configure();
+    start_session(1'b1, 8'hff, 1'b1);
+    fifo_watch = 1'b1;
+    hold_cores(1'b0);
+
+    // One pass a core cycle, 1 ps after the falling edge, where the monitor
+    // has logged the decisions and the core model has driven the next group.
+    // Steps: wait for a marker after a full FIFO, disable, stop marker,
+    // enable, first admitted group, then run on.
+    while (step < 6) begin
+      #1;
+      if (cores[PROBE_HART].group_plan.size() < 4)
+        cores[PROBE_HART].push_group(probe_group(synth[PROBE_HART]));
+
+      // The watch keeps the highest backlog only, so it is cleared every
+      // cycle to read that of the last rising edge.
+      free_words = FIFO_DEPTH_WORDS - fifo_backlog_high[PROBE_HART];
+      fifo_backlog_high[PROBE_HART] = 0;
+      if (free_words == 0) fifo_was_full = 1'b1;
+
+      // Markers and decisions
+      if (rt_valid[4*PROBE_HART] === 1'b1) begin
+        group_cycles.push_back(core_cycle + 1);
+        group_items.push_back(selected_memory(PROBE_HART));
+      end
+      if (ovf_marks[PROBE_HART] != seen_ovf) begin
+        seen_ovf = ovf_marks[PROBE_HART];
+        items_admitted = 0;
+        marker_words = fifo_words[PROBE_HART];
+        if (step == 0 && fifo_was_full) begin
+          marker_cycle = core_cycle - latency;
+          step = 1;
+        end
+        if (step == 2) drop_before_stop = 1'b1;
+      end
+      if (stop_marks[PROBE_HART] != seen_stops) begin
+        seen_stops = stop_marks[PROBE_HART];
+        if (step == 2) begin
+          stop_decided = core_cycle;
+          stop_cycle = core_cycle - latency;
+          stop_free = free_words;
+          stop_words = fifo_words[PROBE_HART];
+          owed = PROBE_DADDR_BYTES * longint'(items_admitted) -
+              8 * longint'(fifo_words[PROBE_HART] - marker_words);
+          reached = owed > 8 * longint'(free_words);
+          step = 3;
+        end
+      end
+      if (present_groups[PROBE_HART] != seen_groups && group_cycles.size() > 0) begin
+        longint unsigned cycle = group_cycles.pop_front();
+        int items = group_items.pop_front();
+        bit admitted = admits[PROBE_HART] != seen_admits;
+        bit dropped = drops[PROBE_HART] != seen_drops;
+        seen_groups = present_groups[PROBE_HART];
+        seen_admits = admits[PROBE_HART];
+        seen_drops = drops[PROBE_HART];
+        latency = core_cycle - cycle;
+        if (admitted && step < 3) items_admitted += 64'(items);
+        if (step >= 4 && enable_cycle != 0 && cycle >= enable_cycle && sync_cycle == 0) begin
+          if (!admitted && !dropped && window_cycle != 0 && cycle > window_end) untraced_late++;
+          if ((admitted || dropped) && traced_cycle == 0) begin
+            traced_cycle = cycle;
+            traced_admitted = admitted;
+          end
+          if (admitted) sync_cycle = cycle;
+        end
+      end
+
+      // HART_EN writes and the enable window
+      if (step == 1 && core_cycle >= marker_cycle + latency + 64'(lead)) begin
+        fork
+          apb.write(REG_HART_EN, {24'h0, PROBE_OTHERS});
+        join_none
+        step = 2;
+      end
+      if (step == 2 && disable_cycle == 0 && !enable_expected[PROBE_HART])
+        disable_cycle = core_cycle;
+      if (step == 3 && core_cycle >= stop_decided + 64'(gap)) begin
+        fork
+          apb.write(REG_HART_EN, 32'hff);
+        join_none
+        step = 4;
+      end
+      if (step == 4 && enable_cycle == 0 && enable_expected[PROBE_HART]) enable_cycle = core_cycle;
+      if (step == 4 && enable_cycle != 0 && window_cycle == 0 && !enable_window[PROBE_HART]) begin
+        window_cycle = core_cycle;
+        window_end   = window_cycle;
+        if (stop_cycle + 64'(ENABLE_CORE_CYCLES) > window_end)
+          window_end = stop_cycle + 64'(ENABLE_CORE_CYCLES);
+      end
+      if (step == 4 && window_cycle != 0 && sync_cycle != 0) begin
+        done_cycle = core_cycle;
+        step = 5;
+      end
+      if (step == 5 && core_cycle >= done_cycle + 64'(PROBE_AFTER_CYCLES)) step = 6;
+
+      if (step < 5 && core_cycle >= step_limit) break;
+      @(negedge clk_core);
+    end
+    fifo_watch = 1'b0;
+
+    if (step < 5)
+      fail($sformatf(
+           "hart %0d: %s within %0d cycles",
+           PROBE_HART,
+           step == 0 ? "no overflow marker after its FIFO filled" :
+           step < 3 ? "no stop marker after HART_EN was cleared" :
+           "no group admitted after HART_EN was set again",
+           PROBE_SYNC_LIMIT
+           ));
+
+    // Backlog at the stop marker
+    note($sformatf(
+         "hart %0d: overflow marker at cycle %0d, HART_EN cleared at cycle %0d, stop marker at cycle %0d",
+         PROBE_HART,
+         marker_cycle,
+         disable_cycle,
+         stop_cycle
+         ));
+    if (drop_before_stop)
+      note($sformatf("hart %0d: the stop marker followed another overflow marker", PROBE_HART));
+    note($sformatf(
+         "hart %0d: at the stop marker %0d FIFO words free, and since the last overflow marker %0d items admitted at %0d bytes or more and %0d words written, so at least %0d bytes owed",
+         PROBE_HART,
+         stop_free,
+         items_admitted,
+         PROBE_DADDR_BYTES,
+         stop_words - marker_words,
+         owed
+         ));
+    if (step >= 3 && !reached)
+      fail($sformatf(
+           "hart %0d: at the stop marker its encoder was known to owe only %0d bytes against %0d free FIFO words, so the queues were not backed up",
+           PROBE_HART,
+           owed,
+           stop_free
+           ));
+
+    // Where the enable took effect
+    if (step >= 5) begin
+      note($sformatf(
+           "hart %0d: HART_EN set at cycle %0d, window closed at cycle %0d, first traced group of cycle %0d (%s), SYNC of reason enable with the group of cycle %0d",
+           PROBE_HART,
+           enable_cycle,
+           window_end,
+           traced_cycle,
+           traced_admitted ? "admitted" : "dropped",
+           sync_cycle
+           ));
+      if (untraced_late != 0)
+        fail($sformatf(
+             "hart %0d: HART_EN set at cycle %0d after the stop marker of cycle %0d, window closed at cycle %0d, but the SYNC of reason enable came with the group of cycle %0d, %0d cycles later, and %0d groups in between were not traced",
+             PROBE_HART,
+             enable_cycle,
+             stop_cycle,
+             window_end,
+             sync_cycle,
+             sync_cycle - window_end,
+             untraced_late
+             ));
+    end
+
+    hold_cores(1'b1);
+    for (int h = 0; h < HARTS; h++) begin
+      cores[h].group_plan.delete();
+      cores[h].records.delete();
+    end
+    core_cycles(20);
+    flush_session();
+    read_axi_sink();
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    add_model_checks(1'b1);
+  endtask
+
   task automatic test_fifo_ratio(bit slow);
     sink_size = 32'h0010_0000;
     axi.aw_ready_percent = 100;
@@ -4681,6 +4958,7 @@ module tb_top;
       "cmp_address_actions", "cmp_context_actions", "cmp_trigger_status", "cmp_ranges",
           "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
       test_comparators();
+      "reenable_full_queues": test_reenable_full_queues();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
