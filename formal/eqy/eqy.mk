@@ -180,8 +180,9 @@ FORMAL_TARGETS += formal-miter-m094-lag
 # and through enc_idle, with the two clocks as load enables. The queues and
 # the back end see the same inputs in both copies and are removed. The
 # gate's idle differs only until the first core edge out of reset, and the
-# busy flag that it sets for one cycle reaches the read side only while the
-# write side's up level there is low, so every FIFO output matches gold.
+# busy and acknowledge flags that it sets for one cycle reach the read side
+# only while the write side's up level there is low, so every FIFO output
+# matches gold.
 # Its synchronizers choose a late bit's value from the input alone, so
 # twins that sample the same input resolve alike even where they sampled
 # different values earlier.

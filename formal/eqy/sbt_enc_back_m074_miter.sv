@@ -244,6 +244,7 @@ module sbt_enc_back_m074_miter (
   assign u_gate_fifo.u_enable_sync.sync_late = u_gold_fifo.u_enable_sync.sync_late;
   assign u_gate_fifo.u_rd_ptr_sync.sync_late = u_gold_fifo.u_rd_ptr_sync.sync_late;
   assign u_gate_fifo.u_wr_ptr_sync.sync_late = u_gold_fifo.u_wr_ptr_sync.sync_late;
+  assign u_gate_fifo.u_ack_sync.sync_late = u_gold_fifo.u_ack_sync.sync_late;
   assign u_gate_fifo.u_busy_sync.sync_late = u_gold_fifo.u_busy_sync.sync_late;
   assign u_gate_fifo.u_ovf_sync.sync_late = u_gold_fifo.u_ovf_sync.sync_late;
   assign u_gate_fifo.u_ram_even.u_macro.read_word = u_gold_fifo.u_ram_even.u_macro.read_word;
@@ -265,6 +266,7 @@ module sbt_enc_back_m074_miter (
       assume (u_gate_fifo.u_enable_sync.d_last_step == u_gold_fifo.u_enable_sync.d_last_step);
       assume (u_gate_fifo.u_rd_ptr_sync.d_last_step == u_gold_fifo.u_rd_ptr_sync.d_last_step);
       assume (u_gate_fifo.u_wr_ptr_sync.d_last_step == u_gold_fifo.u_wr_ptr_sync.d_last_step);
+      assume (u_gate_fifo.u_ack_sync.d_last_step == u_gold_fifo.u_ack_sync.d_last_step);
       assume (u_gate_fifo.u_busy_sync.d_last_step == u_gold_fifo.u_busy_sync.d_last_step);
       assume (u_gate_fifo.u_ovf_sync.d_last_step == u_gold_fifo.u_ovf_sync.d_last_step);
     end
@@ -313,13 +315,17 @@ module sbt_enc_back_m074_miter (
     end
   end
 
-  // BUSY FLAG
-  // The gate's idle can be low until the first core edge, so its busy flag
-  // can be set for that one cycle. The read side only samples the flag with
-  // the write side's up level, which is low then, so it never acts on it.
+  // BUSY AND ACKNOWLEDGE FLAGS
+  // The gate's idle can be low until the first core edge, so its busy and
+  // acknowledge flags can be set for that one cycle. The read side only
+  // samples either flag with the write side's up level, which is low then,
+  // so it never acts on them.
   wire busy_meta_differs = u_gate_fifo.u_busy_sync.sync_meta != u_gold_fifo.u_busy_sync.sync_meta;
   wire busy_out_differs = u_gate_fifo.u_busy_sync.sync_out != u_gold_fifo.u_busy_sync.sync_out;
   wire busy_last_differs = u_gate_fifo.u_busy_sync.d_last_step != u_gold_fifo.u_busy_sync.d_last_step;
+  wire ack_meta_differs = u_gate_fifo.u_ack_sync.sync_meta != u_gold_fifo.u_ack_sync.sync_meta;
+  wire ack_out_differs = u_gate_fifo.u_ack_sync.sync_out != u_gold_fifo.u_ack_sync.sync_out;
+  wire ack_last_differs = u_gate_fifo.u_ack_sync.d_last_step != u_gold_fifo.u_ack_sync.d_last_step;
 
   always @(*) begin
     if (u_gate_fifo.sbt_fifo_wr_busy != u_gold_fifo.sbt_fifo_wr_busy) begin
@@ -333,6 +339,20 @@ module sbt_enc_back_m074_miter (
       assert (!u_gold_fifo.u_rd_bridge.u_sync.sync_meta[0]);
     end
     if (busy_out_differs) begin
+      assert (!u_gold_fifo.u_rd_bridge.u_sync.sync_out[0]);
+    end
+
+    if (u_gate_fifo.sbt_fifo_wr_ack != u_gold_fifo.sbt_fifo_wr_ack) begin
+      assert (core_edges == 2'd1);
+    end
+    if (ack_last_differs) begin
+      assert (core_edges != 2'd3);
+      assert (!u_gold_fifo.u_rd_bridge.u_sync.d_last_step[0]);
+    end
+    if (ack_meta_differs) begin
+      assert (!u_gold_fifo.u_rd_bridge.u_sync.sync_meta[0]);
+    end
+    if (ack_out_differs) begin
       assert (!u_gold_fifo.u_rd_bridge.u_sync.sync_out[0]);
     end
   end

@@ -132,6 +132,7 @@ module sbt_fifo_m094_miter (
   assign u_gate.u_enable_sync.sync_late = u_gold.u_enable_sync.sync_late;
   assign u_gate.u_rd_ptr_sync.sync_late = u_gold.u_rd_ptr_sync.sync_late;
   assign u_gate.u_wr_ptr_sync.sync_late = u_gold.u_wr_ptr_sync.sync_late;
+  assign u_gate.u_ack_sync.sync_late = u_gold.u_ack_sync.sync_late;
   assign u_gate.u_busy_sync.sync_late = u_gold.u_busy_sync.sync_late;
   assign u_gate.u_ovf_sync.sync_late = u_gold.u_ovf_sync.sync_late;
 
@@ -149,6 +150,7 @@ module sbt_fifo_m094_miter (
       assume (u_gate.u_enable_sync.d_last_step == u_gold.u_enable_sync.d_last_step);
       assume (u_gate.u_rd_ptr_sync.d_last_step == u_gold.u_rd_ptr_sync.d_last_step);
       assume (u_gate.u_wr_ptr_sync.d_last_step == u_gold.u_wr_ptr_sync.d_last_step);
+      assume (u_gate.u_ack_sync.d_last_step == u_gold.u_ack_sync.d_last_step);
       assume (u_gate.u_busy_sync.d_last_step == u_gold.u_busy_sync.d_last_step);
       assume (u_gate.u_ovf_sync.d_last_step == u_gold.u_ovf_sync.d_last_step);
     end

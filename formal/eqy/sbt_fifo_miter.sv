@@ -121,6 +121,7 @@ module sbt_fifo_miter (
   assign u_gate.u_enable_sync.sync_late = u_gold.u_enable_sync.sync_late;
   assign u_gate.u_rd_ptr_sync.sync_late = u_gold.u_rd_ptr_sync.sync_late;
   assign u_gate.u_wr_ptr_sync.sync_late = u_gold.u_wr_ptr_sync.sync_late;
+  assign u_gate.u_ack_sync.sync_late = u_gold.u_ack_sync.sync_late;
   assign u_gate.u_busy_sync.sync_late = u_gold.u_busy_sync.sync_late;
   assign u_gate.u_ovf_sync.sync_late = u_gold.u_ovf_sync.sync_late;
   assign u_gate.u_ram_even.u_macro.read_word = u_gold.u_ram_even.u_macro.read_word;
@@ -142,6 +143,7 @@ module sbt_fifo_miter (
       assume (u_gate.u_enable_sync.d_last_step == u_gold.u_enable_sync.d_last_step);
       assume (u_gate.u_rd_ptr_sync.d_last_step == u_gold.u_rd_ptr_sync.d_last_step);
       assume (u_gate.u_wr_ptr_sync.d_last_step == u_gold.u_wr_ptr_sync.d_last_step);
+      assume (u_gate.u_ack_sync.d_last_step == u_gold.u_ack_sync.d_last_step);
       assume (u_gate.u_busy_sync.d_last_step == u_gold.u_busy_sync.d_last_step);
       assume (u_gate.u_ovf_sync.d_last_step == u_gold.u_ovf_sync.d_last_step);
     end
@@ -191,6 +193,7 @@ module sbt_fifo_miter (
     assert (u_gate.sbt_fifo_entry_flags == u_gold.sbt_fifo_entry_flags);
     assert (u_gate.sbt_fifo_wr_drain_count == u_gold.sbt_fifo_wr_drain_count);
     assert (u_gate.sbt_fifo_wr_busy == u_gold.sbt_fifo_wr_busy);
+    assert (u_gate.sbt_fifo_wr_ack == u_gold.sbt_fifo_wr_ack);
     assert (u_gate.sbt_fifo_wr_back_idle == u_gold.sbt_fifo_wr_back_idle);
     assert (u_gate.sbt_fifo_wr_ptr_plus1 == u_gold.sbt_fifo_wr_ptr_plus1);
     assert (u_gate.sbt_fifo_wr_gray_plus1 == u_gold.sbt_fifo_wr_gray_plus1);
@@ -228,6 +231,7 @@ module sbt_fifo_miter (
     `SBT_MITER_SYNC(u_enable_sync)
     `SBT_MITER_SYNC(u_rd_ptr_sync)
     `SBT_MITER_SYNC(u_wr_ptr_sync)
+    `SBT_MITER_SYNC(u_ack_sync)
     `SBT_MITER_SYNC(u_busy_sync)
     `SBT_MITER_SYNC(u_ovf_sync)
 

@@ -57,7 +57,7 @@ module sbt_fifo_reset_lemma (
   // Counted up to 3. The write valid, data, entry flag and back-end idle
   // of the two copies are free while the core reset lasts and until the
   // first core edge after it. The encoder idle is shared, because it sets
-  // the busy flag that the read side samples.
+  // the busy and acknowledge flags that the read side samples.
   reg [1:0] core_edges;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -152,6 +152,7 @@ module sbt_fifo_reset_lemma (
   assign u_copy_b.u_enable_sync.sync_late = u_copy_a.u_enable_sync.sync_late;
   assign u_copy_b.u_rd_ptr_sync.sync_late = u_copy_a.u_rd_ptr_sync.sync_late;
   assign u_copy_b.u_wr_ptr_sync.sync_late = u_copy_a.u_wr_ptr_sync.sync_late;
+  assign u_copy_b.u_ack_sync.sync_late = u_copy_a.u_ack_sync.sync_late;
   assign u_copy_b.u_busy_sync.sync_late = u_copy_a.u_busy_sync.sync_late;
   assign u_copy_b.u_ovf_sync.sync_late = u_copy_a.u_ovf_sync.sync_late;
   assign u_copy_b.u_ram_even.u_macro.read_word = u_copy_a.u_ram_even.u_macro.read_word;
@@ -171,6 +172,7 @@ module sbt_fifo_reset_lemma (
       assume (u_copy_b.u_enable_sync.d_last_step == u_copy_a.u_enable_sync.d_last_step);
       assume (u_copy_b.u_rd_ptr_sync.d_last_step == u_copy_a.u_rd_ptr_sync.d_last_step);
       assume (u_copy_b.u_wr_ptr_sync.d_last_step == u_copy_a.u_wr_ptr_sync.d_last_step);
+      assume (u_copy_b.u_ack_sync.d_last_step == u_copy_a.u_ack_sync.d_last_step);
       assume (u_copy_b.u_busy_sync.d_last_step == u_copy_a.u_busy_sync.d_last_step);
       assume (u_copy_b.u_ovf_sync.d_last_step == u_copy_a.u_ovf_sync.d_last_step);
     end
@@ -229,6 +231,7 @@ module sbt_fifo_reset_lemma (
     assert (u_copy_b.sbt_fifo_entry_flags == u_copy_a.sbt_fifo_entry_flags);
     assert (u_copy_b.sbt_fifo_wr_drain_count == u_copy_a.sbt_fifo_wr_drain_count);
     assert (u_copy_b.sbt_fifo_wr_busy == u_copy_a.sbt_fifo_wr_busy);
+    assert (u_copy_b.sbt_fifo_wr_ack == u_copy_a.sbt_fifo_wr_ack);
     assert (u_copy_b.sbt_fifo_wr_ptr_plus1 == u_copy_a.sbt_fifo_wr_ptr_plus1);
     assert (u_copy_b.sbt_fifo_wr_gray_plus1 == u_copy_a.sbt_fifo_wr_gray_plus1);
     assert (u_copy_b.sbt_fifo_wr_room_less0 == u_copy_a.sbt_fifo_wr_room_less0);
@@ -261,6 +264,7 @@ module sbt_fifo_reset_lemma (
     `SBT_LEMMA_SYNC(u_enable_sync)
     `SBT_LEMMA_SYNC(u_rd_ptr_sync)
     `SBT_LEMMA_SYNC(u_wr_ptr_sync)
+    `SBT_LEMMA_SYNC(u_ack_sync)
     `SBT_LEMMA_SYNC(u_busy_sync)
     `SBT_LEMMA_SYNC(u_ovf_sync)
 
