@@ -40,6 +40,7 @@ module sbt_enc_fifo_sva #(
     input logic [     63:0] ram_head,
     input logic [      1:0] stage_count,
     input logic             fifo_enable,
+    input logic             en_req,
     input logic             frame_valid,
     input logic             frame_ready,
     input logic [    127:0] frame_data,
@@ -365,6 +366,48 @@ module sbt_enc_fifo_sva #(
   a_done_idle :
   assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n)
       done_seen && !writer_restart && !writer_owes_restart |-> enc_idle);
+
+  // ENABLE PROGRESS
+  // A new enable waits only for the encoder to stop, never for the funnel
+  // to read what the session before left in the FIFO. The count runs on
+  // fabric edges that find the hart enabled, both halves up, the encoder
+  // idle and the request still low. Some tests stop clk_core, which the
+  // proof's ratio monitor rules out, so a fabric edge that follows more than
+  // CORE_GAP fabric edges without a core edge restarts the count.
+  localparam int ENABLE_BOUND = 23;  // fabric cycles, the proved bound
+  localparam int CORE_GAP = 2;  // longest run at a fabric to core ratio of 2.5
+
+  bit  core_phase;
+  bit  core_phase_seen;
+  int  core_gap;
+  int  enable_wait;
+  wire core_moved = core_phase != core_phase_seen;
+  wire core_stalled = !core_moved && core_gap >= CORE_GAP;
+
+  always @(posedge clk_core) begin
+    core_phase <= !core_phase;
+  end
+
+  always @(posedge clk_fabric or negedge rst_fabric_n) begin
+    if (!rst_fabric_n) begin
+      core_gap    <= 0;
+      enable_wait <= 0;
+    end else begin
+      core_gap <= core_moved ? 0 : core_gap + 1;
+      if (!fifo_enable || !wr_active || !rd_active || !enc_idle || en_req || core_stalled) begin
+        enable_wait <= 0;
+      end else begin
+        enable_wait <= enable_wait + 1;
+      end
+    end
+  end
+
+  always @(posedge clk_fabric) begin
+    core_phase_seen <= core_phase;
+  end
+
+  a_enable_progress :
+  assert property (@(posedge clk_fabric) disable iff (!rst_fabric_n) enable_wait <= ENABLE_BOUND);
 
 endmodule
 
@@ -790,6 +833,7 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .ram_head     (u_ram_even.u_macro.mem[sbt_fifo_rd_addr]),
     .stage_count  (sbt_fifo_stage_count),
     .fifo_enable  (fifo_enable),
+    .en_req       (sbt_fifo_rd_en_req),
     .frame_valid  (frame_valid),
     .frame_ready  (frame_ready),
     .frame_data   (frame_data),

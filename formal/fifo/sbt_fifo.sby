@@ -6,8 +6,7 @@ cover
 [options]
 prove: mode prove
 prove: timeout 1800
-wide: mode bmc
-wide: depth 36
+wide: mode prove
 wide: timeout 1800
 cover: mode cover
 cover: depth 60
@@ -17,7 +16,7 @@ vcd_sim on
 
 [engines]
 prove: abc pdr
-wide: smtbmc bitwuzla
+wide: abc pdr
 cover: smtbmc bitwuzla
 
 [script]

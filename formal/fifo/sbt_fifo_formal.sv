@@ -45,9 +45,8 @@ module sbt_fifo_formal (
   // of a domain load on the steps where its clock is high and step_clock
   // loads on every step. A step is an edge of either clock or both, at any
   // phase. Two tick-ratio monitors bound the fabric to core ratio: at most
-  // two ticks of one clock in a period of the other gives 1/2 to 2 for the
-  // unbounded proof, and at most five in two periods gives 2/5 to 5/2, the
-  // specified range, for the bounded one.
+  // two ticks of one clock in a period of the other gives 1/2 to 2, and at
+  // most five in two periods gives 2/5 to 5/2, the specified range.
 `ifdef RATIO_WIDE
   localparam RATIO_WINDOW = 2;
   localparam RATIO_LIMIT = 5;
@@ -355,15 +354,46 @@ module sbt_fifo_formal (
     if (rst_fabric_n && rd_active && take_with_more) assert (frame_valid);
   end
 
+  // ENABLE PROGRESS
+  // A new enable waits only for the encoder to stop, never for the funnel
+  // to read what the session before left in the FIFO. The count runs on
+  // fabric edges that find the hart enabled, both halves up, the encoder
+  // idle and the request still low. The bound is tight over the whole
+  // ratio range, where 22 is refuted. From 1/2 to 2 the request needs at
+  // most 19.
+  localparam [4:0] ENABLE_BOUND = 5'd23;
+
+  wire       en_req = u_fifo.sbt_fifo_rd_en_req;
+  reg  [4:0] enable_wait = 5'd0;
+  reg        en_req_last = 1'b0;
+
+  always @(posedge clk_fabric) begin
+    if (!env_enable || !wr_active || !rd_active || !enc_idle || en_req) begin
+      enable_wait <= 5'd0;
+    end else if (enable_wait != 5'd31) begin
+      enable_wait <= enable_wait + 5'd1;
+    end
+  end
+
+  always @(posedge step_clock) begin
+    en_req_last <= en_req;
+  end
+
+  always @(*) begin
+    a_enable_progress : assert (enable_wait <= ENABLE_BOUND);
+  end
+
   // REACHABILITY
   // A frame of the watched epoch is delivered, a reset of either domain
-  // ends the epoch, and a frame of the next epoch is delivered.
+  // ends the epoch, and a frame of the next epoch is delivered. The request
+  // rises while the FIFO still holds words of the session before.
   always @(*) begin
     cover (frame_take && low_tag == TAG_WATCHED);
     cover (frame_take && take_last && low_tag == TAG_WATCHED);
     cover (frame_take && low_tag == TAG_LATER && watched_seen && !later_by_fabric);
     cover (frame_take && low_tag == TAG_LATER && watched_seen && later_by_fabric);
     cover (rst_fabric_n && done_seen && watched_seen);
+    cover (wr_active && rd_active && en_req && !en_req_last && occupancy != 3'd0);
   end
 
 endmodule
