@@ -75,7 +75,7 @@ First review
      - high
      - Reset state crosses as a synchronized level, the neighbour masks the port and then clears its half synchronously.
      - reset_core and reset_fabric with their ratio_low and ratio_high runs (clock ratios 0.4 and 2.5), make formal-fifo
-     - passing in CI. Proved unbounded at ratios 0.5 to 2 and to 36 steps over 0.4 to 2.5
+     - passing in CI. Proved unbounded over the ratios 0.4 to 2.5
    * - R9
      - The model could not know where an enable, flush or drop took effect, so a byte compare diverged after the first such event.
      - medium

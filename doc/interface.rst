@@ -824,7 +824,8 @@ hart with identical logic.
        (``sbt_fifo_wr_ack``)
      - core to fabric
      - level synchronizer with handshake
-     - ``make formal-fifo``, top-level enable tests
+     - ``make formal-fifo`` (the request rises within 23 fabric cycles
+       once the encoder has stopped), top-level enable tests
    * - encoder busy, not yet stopped or FIFO not empty
        (``sbt_fifo_wr_busy``)
      - core to fabric
@@ -859,10 +860,14 @@ the lag bound of OVF_COUNT.
 * The FIFO delivers every hart's words in order, none lost or repeated,
   and a reset of either side loses only data that the specification lets
   it lose (see Resets). Either reset may be asserted at any time. The
-  proof is unbounded for ratios from 0.5 to 2 and bounded at 36 solver
-  steps (each an edge of either clock) over the whole range from 0.4 to
-  2.5. Its cover of a reset between two deliveries needs 57 steps, so at
-  the ends of the range that case is left to the reset tests.
+  proof is unbounded over the whole ratio range from 0.4 to 2.5. Its
+  cover of a reset between two deliveries needs 57 steps (each an edge of
+  either clock), so at the ends of the range that case is left to the
+  reset tests.
+* Once a hart is enabled, both halves of its FIFO are up and its encoder
+  is idle, the enable request rises within 23 ``clk_fabric`` cycles,
+  whatever the FIFO still holds (unbounded over 0.4 to 2.5, and within 19
+  cycles from 0.5 to 2).
 * While ``time_gray`` keeps the tick rule, the converted timebase moves up
   by at most one count a core cycle and is always a value that
   ``time_gray`` held at one of the last 5 ``clk_core`` edges. Across a
