@@ -561,6 +561,25 @@ passes on the present tree.
    * - funnel_weights_two, seed 304
      - 50% and 50% for 80% and 20%
      - pass
+   * - reenable_backlog, seed 331
+     - hart 7's SYNC of reason enable at the group of cycle 5498, after
+       windows that closed at cycle 2036 (HART_EN written at 1998)
+     - pass, SYNC at the group of cycle 2004
+   * - dt_disable_during_drop, seed 218
+     - hart 1, the group of cycle 3981 not traced although the hart was
+       enabled at cycle 3928, and 488 more
+     - pass
+   * - make formal-fifo, prove task
+     - a_enable_progress fails at step 67, and the cover of a request
+       rising while the FIFO holds words is unreachable
+     - pass
+
+The last three rows take back only ``sbt_enc_fifo.v``, whose enable
+handshake then waits for the FIFO to be read out. With the handshake
+paced by the acknowledge alone, ``reenable_full_queues`` (seeds 321 to
+326) still finds a hart disabled while its encoder owes more bytes than
+its FIFO has free, whose SYNC of reason enable comes 3,764 to 13,154 core
+cycles after the windows (Known issues of the README).
 
 Tests of a planted register fault
 ---------------------------------
