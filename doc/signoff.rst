@@ -69,19 +69,21 @@ Runs on the present tree
 The present tree passed ``make pnr`` in one build folder of a clean
 clone, with every unit laid out from the start. We started ``make
 pnr-enc_front``, ``make pnr-enc_back`` and ``make pnr-fabric`` side by
-side (``JOBS=8``, jemalloc preloaded), because only one detailed router
-fits in the machine's memory at a time. A script outside the make targets
-stopped every router but one and every later step of another unit while
-a router ran, so a unit's run time includes the time it waited. The three
-were through in 1 h 32 min. ``make pnr`` then ran in the same folder,
-found each unit's finished run of the tree's hash, made the blocks'
-abstracts and passed every unit's sign-off check in 5 min. The machine's
-memory, sampled every 30 s outside the make targets, peaked at 22,894 MiB,
-in the back end's detailed router. Each unit gave exactly the slacks and
-hold buffers of its earlier signed-off run of the same sources, and the
-encoder units also the cells and insertion, which the fabric side's
-earlier run did not keep, although each detailed router started from a
-different count of violations.
+side (``JOBS=6``, pinned to six of the eight cores, jemalloc preloaded),
+because only one detailed router fits in the machine's memory at a time.
+A script outside the make targets stopped every router but the first,
+and held the later steps of another unit while less than 4 GiB was free,
+so a unit's run time includes the time it waited. For the first three
+minutes of routing the script missed the routers, and all three ran at
+once. The three were through in 2 h 49 min. ``make pnr`` then ran in the
+same folder beside a CI run, found each unit's finished run of the
+tree's hash, made the blocks' abstracts and passed every unit's sign-off
+check in 9 min. The machine's memory, sampled every 30 s outside the
+make targets, peaked at 23,079 MiB, in the back end's detailed router.
+The two encoder units, whose sources are those of their earlier
+signed-off runs, gave exactly the same slacks, cells, insertion and hold
+buffers, although each detailed router started from a different count
+of violations.
 
 ``make pnr-enc_front`` routed the front end with every net routed and no
 router DRC violation. It keeps setup +47.1 ps (WC) and +344.8 ps (BC)
@@ -89,31 +91,31 @@ and hold +0.2 ps (WC) and +7.1 ps (BC) in clk_core, recovery +230.0 ps
 and removal +50.0 ps, and its overflow count port keeps 239.6 ps (WC)
 and 328.6 ps (BC) of its gray-bus bound. It has 149 hold buffers and
 49,700 cells at 37.9% utilization (8,678 um2). Its flops see 271 to 316
-ps (WC) and 163 to 193 ps (BC) of clock insertion, with the reference
-pin at 277.0 to 292.2 ps and 168.2 to 177.7 ps. Detailed routing reached
-no violation in pass 8, from 11,656 violations after the first.
+ps (WC) and 163 to 193 ps (BC) of clock insertion. Detailed routing
+reached no violation in pass 8, from 15,430 violations after the first.
 
 ``make pnr-enc_back`` routed the back end with every net routed and no
 router DRC violation. It keeps setup +37.5 ps (WC) and +275.4 ps (BC)
 and hold +20.4 ps (WC) and +14.4 ps (BC) in clk_core, recovery +141.7 ps
 and removal +34.4 ps. It has 2,842 hold buffers and 62,082 cells and 16
 macros at 32.0% utilization (11,344 um2). Its flops see 310 to 375 ps
-(WC) and 187 to 232 ps (BC) of clock insertion, with the reference pin
-at 340.9 to 363.5 ps and 206.9 to 220.7 ps. Detailed routing reached no
-violation in pass 6, from 16,546 violations after the first. Its router
-peaked at 22,873 MiB.
+(WC) and 187 to 232 ps (BC) of clock insertion. Detailed routing reached
+no violation in pass 6, from 20,808 violations after the first. Its
+router peaked at 22,523 MiB.
 
-``make pnr-fabric`` routed the fabric side with every net routed and no
-router DRC violation. It keeps setup +194.1 ps (WC) and +368.5 ps (BC)
-and hold +58.3 ps (WC) and +7.0 ps (BC) in clk_core, and setup +483.2 ps
-and +447.0 ps and hold +55.0 ps and +17.9 ps in clk_fabric. Recovery
-keeps at least +995.9 ps and removal +26.6 ps, and every gray bus keeps
-at least 340.3 ps of its bound (the timestamp at WC). It has 1,128 hold
-buffers and 50,664 cells and 8 macros at 31.5% utilization (13,094 um2).
-Its clk_core flops see 161 to 195 ps (WC) and 94 to 121 ps (BC) of
-insertion, and its clk_fabric flops 326 to 376 ps and 193 to 225 ps.
-Detailed routing reached no violation in pass 5, from 7,202 violations
-after the first.
+``make pnr-fabric`` routed the fabric side, with the FIFO's separate
+acknowledge crossing, with every net routed and no router DRC violation.
+It keeps setup +97.2 ps (WC) and +341.6 ps (BC) and hold +57.3 ps (WC)
+and +21.1 ps (BC) in clk_core, and setup +463.1 ps and +436.8 ps and hold
++52.2 ps and +17.0 ps in clk_fabric. Recovery keeps at least +1,012.6 ps
+and removal +40.0 ps, and every gray bus keeps at least 344.2 ps of its
+bound (the timestamp at WC). It has 1,335 hold buffers and 51,094 cells
+and 8 macros at 31.6% utilization (13,102 um2). Its clk_core flops see
+160 to 189 ps (WC) and 92 to 117 ps (BC) of insertion, and its
+clk_fabric flops 320 to 374 ps and 190 to 226 ps. Detailed routing
+reached no violation in pass 7, from 10,762 violations after the first.
+Its clk_core setup at WC fell from +194.1 ps in the layout before the
+change to +97.2 ps.
 
 Each unit's config repairs hold to 20 ps before routing. With repair to
 0, the first layouts of this tree lost a few picoseconds of hold in
