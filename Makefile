@@ -280,8 +280,9 @@ mutants mutants-ci:
 # COVERAGE
 # dv/tb/tests.mk builds the benches with coverage counters when COVERAGE=1
 # and writes one data file per run of the CI list into COVERAGE_DATA. The
-# report fails when a run left no data. Points are left out only by a row
-# of the waiver file, which gives the reason.
+# report fails when a run left no data, except a listed known failure.
+# Points are left out only by a row of the waiver file, which gives the
+# reason.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_DATA := $(abspath $(COVERAGE_DIR)/data)
 COVERAGE_MIN ?= 90
@@ -305,17 +306,30 @@ coverage-unit-packer:
 	@rm -f $(COVERAGE_UNIT_DATA)
 	$(MAKE) --no-print-directory unit-packer UNIT_PACKER_COVERAGE=1 $(UNIT_BUILD_ARGS)
 
+# A run listed as a known failure that ends in the simulation writes no
+# counts, so it is left out of the merge and named. Any other run without
+# counts fails the report.
+COVERAGE_KNOWN_RUNS = $(shell awk 'NF >= 2 { print $$1 "_" $$2 }' $(TB_KNOWN))
+
 coverage-report: coverage-unit-packer
-	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/summary.txt
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/summary.txt \
+	  $(COVERAGE_DIR)/runs.txt
+	@mkdir -p $(COVERAGE_DIR)
 	@missing=0; \
 	for run in $(TB_CI_RUNS); do \
-	  test -s $(COVERAGE_DATA)/$$run.dat || { echo "FAIL: no coverage data of $$run"; missing=1; }; \
+	  if test -s $(COVERAGE_DATA)/$$run.dat; then \
+	    echo $(COVERAGE_DATA)/$$run.dat >> $(COVERAGE_DIR)/runs.txt; \
+	  elif echo " $(COVERAGE_KNOWN_RUNS) " | grep -q " $$run "; then \
+	    echo "NOT MERGED: no coverage data of $$run, a listed known failure"; \
+	  else \
+	    echo "FAIL: no coverage data of $$run"; missing=1; \
+	  fi; \
 	done; \
 	for data in $(COVERAGE_UNIT_DATA); do \
 	  test -s $$data || { echo "FAIL: no coverage data $$data"; missing=1; }; \
 	done; \
-	test -n "$(TB_CI_RUNS)" -a $$missing -eq 0
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(addprefix $(COVERAGE_DATA)/,$(addsuffix .dat,$(TB_CI_RUNS))) \
+	test -s $(COVERAGE_DIR)/runs.txt -a $$missing -eq 0
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/runs.txt) \
 	  $(COVERAGE_UNIT_DATA)
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat > /dev/null
