@@ -308,7 +308,7 @@ with the change and the run that now covers it.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
      - .ci/run from a clean clone with an empty HOME
-     - passing. 42.9 minutes on 8 cores with nothing else running, over the half hour (known issues). The 2-core run, 49.7 minutes under taskset -c 0,1 beside make pnr, is release 1.0's and has not been repeated on this tree
+     - 30.2 minutes on 8 cores beside layout and gate-level runs, over the half hour, with the coverage step failed and then mended and passed on that run's data (known issues). The 2-core run, 49.7 minutes under taskset -c 0,1 beside make pnr, is release 1.0's and has not been repeated on this tree
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low

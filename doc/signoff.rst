@@ -792,12 +792,15 @@ mutant step takes their results as its unchanged runs.
 step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
-empty HOME, package installation included, and every step passed. The
-8-core run is of the present tree (107 top-level and encoder runs, one
-of them the listed known failure, 573 model tests, every unit bench, the
-proofs and all 115 mutant rows), with nothing else running on the
-machine, and its summary line gives 2,563 s and 18,555 s for the steps of
-``make ci``. The 2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
+empty HOME, package installation included. The 8-core run is of the
+present tree except the coverage report's handling of known failures
+(108 top-level and encoder runs passed and one listed known failure,
+573 model tests, every unit bench, the proofs and all 115 mutant rows),
+beside the last steps of the layouts, ``make pnr`` and ``make gls``, and
+its summary line gives 1,807 s and 10,594 s for the steps of ``make
+ci``. Its coverage step failed on the missing data of
+``reenable_full_queues``, and the present report passed on that run's
+data alone (765 of 766 lines, 707 of 710 branches, 58 cover points). The 2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
 ``make pnr`` and has not been repeated on this tree.
 
 .. list-table::
@@ -809,11 +812,11 @@ machine, and its summary line gives 2,563 s and 18,555 s for the steps of
      - processor time
      - steps, wall and processor time
    * - 8
-     - 42.9 minutes
-     - 18,555 s
-     - formal 1,214 s and 3,275 s, test 2,042 s and 5,063 s, units 390 s
-       and 875 s, mutants 2,128 s and 9,225 s, elab 57 s, lint 40 s,
-       coverage 44 s
+     - 30.2 minutes
+     - 10,594 s
+     - formal 902 s and 2,113 s, test 1,595 s and 2,966 s, units 541 s
+       and 478 s, mutants 1,262 s and 4,970 s, elab 48 s, lint 34 s,
+       coverage 14 s (failed, see above)
    * - 2 (``taskset -c 0,1``)
      - 49.7 minutes
      - 5,812 s
