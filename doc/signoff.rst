@@ -464,7 +464,7 @@ encoder's 1,201 and the fabric's 5,298 reset flops unknown. The data unit
 ran as idle RTL, outside the reset check.
 
 On the routed netlists of this tree's ``make pnr`` build folder, ``make
--j4 gls`` passed in 19 min, its largest simulation at 2,426 MiB, with
+-j4 gls`` passed in 27 min, beside the end of a CI run, with
 every result line naming the three units routed and the data unit as
 RTL. Every stream equalled the model, every changed byte was found, and
 no flop with a reset pin was X before the first clock edge or at the
@@ -473,16 +473,16 @@ release.
 ==============  ==========  ==============================================
 run             simulation  result
 ==============  ==========  ==============================================
-sv48 replay     202 s       3,000 groups, 1,104 bytes, 1,201 reset flops
+sv48 replay     306 s       3,000 groups, 1,104 bytes, 1,201 reset flops
                             known
-sv39 stall      124 s       1,220 groups, 1,680 bytes, stall raised 5
+sv39 stall      196 s       1,220 groups, 1,680 bytes, stall raised 5
                             times, 396 groups deferred, FIFO full for 788
                             cycles
-fabric buffer   1,127 s     3,000 groups a hart, 1,104 and 480 bytes, 5,298
+fabric buffer   1,600 s     3,000 groups a hart, 1,104 and 480 bytes, 5,304
                             reset flops known
-fabric AXI      405 s       2,000 groups a hart, SLVERR on burst 8, STATUS
+fabric AXI      638 s       2,000 groups a hart, SLVERR on burst 8, STATUS
                             0x9, ERR_ADDR 0x8_0000_0800, 1,232 and 752
-                            bytes up to the error, 5,298 reset flops known
+                            bytes up to the error, 5,304 reset flops known
 ==============  ==========  ==============================================
 
 On the routed netlists of release 1.0's ``make pnr`` build folder, the
