@@ -451,7 +451,8 @@ these models: a flop's D pin tied to another bit's net (a stream byte
 differs from the model) and a flop's clock pin tied low (FIFO write data
 unknown from 150.8 ns).
 
-On the present tree, ``make gls GLS_ENCODER_MODE=units`` also ran on the
+On the tree before the FIFO's separate acknowledge, ``make gls
+GLS_ENCODER_MODE=units`` also ran on the
 synthesized netlists of ``make synth-enc_front``, ``make synth-enc_back``
 and ``make synth-fabric``, from a build folder that held no routed
 netlist. All four runs passed, one after another on one core:
