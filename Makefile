@@ -380,8 +380,11 @@ FORCE:
 # between batches.
 LDCONFIG ?= ldconfig
 FLOW_MALLOC ?= $(shell $(LDCONFIG) -p 2>/dev/null | awk '/libjemalloc\.so\.2 / { print $$NF; exit }')
+# Every flow step takes as many threads as the machine has cores, unless
+# FLOW_JOBS says otherwise.
+FLOW_JOBS ?= $(CI_CORES)
 FLOW_MAKE_WITH = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(JOBS)
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(FLOW_JOBS)
 FLOW_MAKE = $(call FLOW_MAKE_WITH,syn/config.mk)
 
 flow-home:
@@ -435,22 +438,23 @@ synth-%: flow-home
 # Each encoder unit is laid out once, from the config that the parent's
 # block rule reads and with the rule's own goal, so the same run is both
 # the unit's sign-off and the parent's block. The fabric side is laid out
-# alone from the main config.
-PNR_UNITS := enc_front enc_back fabric
+# alone from the main config. The longest unit comes first.
+PNR_UNITS := enc_back enc_front enc_data fabric
 PNR_ALL_UNITS := $(PNR_UNITS) top2
 enc_front_BLOCK := sbt_frontend
+enc_data_BLOCK := sbt_enc_data
 enc_back_BLOCK := sbt_enc_back
 
-# Both encoder layout units alone, with their boundary delays.
-synth-units: synth-enc_front synth-enc_back
+# The three encoder layout units alone, with their boundary delays.
+synth-units: synth-enc_front synth-enc_data synth-enc_back
 
 # TWO-HART BUILD
 # make pnr-top2 lays out sbt_top at two harts with each hart's front end
 # and back end as hardened blocks. The parent's config sits beside the
 # block configs because that is where the flow's block rule looks for them.
 TOP2_CONFIG := syn/blocks/config.mk
-TOP2_BLOCKS := sbt_frontend sbt_enc_back
-TOP2_BLOCK_UNITS := enc_front enc_back
+TOP2_BLOCKS := sbt_frontend sbt_enc_data sbt_enc_back
+TOP2_BLOCK_UNITS := enc_front enc_data enc_back
 TOP2_MAKE = $(call FLOW_MAKE_WITH,$(TOP2_CONFIG)) SBT_UNIT=top2
 BLOCK_MAKE = $(call FLOW_MAKE_WITH,syn/blocks/$(1)/config.mk)
 UNIT_MAKE = $(if $(filter top2,$(1)),$(TOP2_MAKE),$(if $($(1)_BLOCK),$(call \
@@ -473,6 +477,29 @@ PNR_UNIT_HASH = hash=$$($(PNR_HASH) $(1)) && folder=$$($(PNR_HASH) --folder $(1)
 .PHONY: pnr-top2 pnr-link pnr-check $(addprefix pnr-,$(PNR_ALL_UNITS)) \
   $(addprefix pnr-layout-,$(PNR_ALL_UNITS))
 
+# MEMORY LOCK
+# A detailed router takes up to 22.5 GB, nearly all of a 24 GB machine,
+# and the other steps take a few GB each. make pnr therefore runs the
+# units side by side under one lock file: each flow stage and each check
+# holds it shared, and a unit's detailed route holds it alone, so while a
+# router runs no other step does. A router first takes the gate, which
+# every shared holder passes through, so that new steps wait behind it
+# instead of keeping it out. The router's threads are PNR_ROUTE_JOBS, at
+# which the routers' peak memory was measured.
+PNR_ROUTE_JOBS ?= 6
+PNR_LOCK = $(abspath $(SYN_DIR))/layout.lock
+PNR_GATE = $(abspath $(SYN_DIR))/layout.gate
+# Each is the start of a subshell, which holds the lock on an open file
+# until it ends.
+PNR_SHARED = mkdir -p $(SYN_DIR) && flock $(PNR_GATE) true && exec 9>>$(PNR_LOCK) && flock -s 9
+PNR_ALONE = mkdir -p $(SYN_DIR) && exec 8>>$(PNR_GATE) && flock 8 && exec 9>>$(PNR_LOCK) && flock 9
+
+# A unit runs its stages up to global route, then its detailed route
+# alone, then the rest of its goal. Each command runs under the lock and
+# goes on only where the one before it passed.
+PNR_STAGES := synth floorplan place cts grt
+PNR_ROUTE_ODB = $(abspath $(SYN_DIR))/results/$$folder/5_2_route.odb
+
 $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
 	@$(call PNR_UNIT_HASH,$*) || exit 1; \
 	if [ "$$(cut -d' ' -f1 $(PNR_STAMP) 2>/dev/null)" != "$$hash" ]; then \
@@ -480,12 +507,23 @@ $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
 	  rm -rf $(PNR_FOLDERS); \
 	fi; \
 	mkdir -p $(SYN_DIR)/results/$$folder && echo "$$hash started" > $(PNR_STAMP)
-	$(call UNIT_MAKE,$*)
+	@for stage in $(PNR_STAGES); do \
+	  ($(PNR_SHARED) && $(call UNIT_CHECK_MAKE,$*) $$stage) || exit 1; \
+	done
+	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && \
+	  ($(PNR_ALONE) && $(call UNIT_CHECK_MAKE,$*) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_ROUTE_ODB))
+	@($(PNR_SHARED) && $(call UNIT_MAKE,$*))
 	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && read hash state < $(PNR_STAMP) && \
 	  echo "$$hash finished" > $(PNR_STAMP)
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
-	@$(call FLOW_CHECK,$*,final,$(call UNIT_CHECK_MAKE,$*))
+# A unit's layout prints to a log of its own in the build folder, so that
+# the units of make pnr do not mix their output.
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: flow-home
+	@mkdir -p $(SYN_DIR); echo "$*: laying out, flow output in $(SYN_DIR)/$*_layout.log"; \
+	if ! $(MAKE) --no-print-directory pnr-layout-$* > $(SYN_DIR)/$*_layout.log 2>&1; then \
+	  tail -30 $(SYN_DIR)/$*_layout.log; echo "error: $* was not laid out" >&2; exit 1; \
+	fi
+	@$(PNR_SHARED) || exit 1; $(call FLOW_CHECK,$*,final,$(call UNIT_CHECK_MAKE,$*))
 
 # The sign-off check of one unit at one stage, also of a stopped run.
 pnr-check: flow-home
@@ -493,17 +531,18 @@ pnr-check: flow-home
 	  { echo "error: UNIT must be one of $(PNR_ALL_UNITS)" >&2; exit 1; }
 	@$(call FLOW_CHECK,$(UNIT),$(or $(STAGE),final),$(call UNIT_CHECK_MAKE,$(UNIT)))
 
-# make pnr lays the two-hart build out unit by unit, one unit after the
-# other, because it is past the size that one layout takes. The layout
-# rule compares only the stamp's hash. A unit whose stamp names the tree's
-# hash keeps its folder, finished or only started, and the flow's own rules
-# resume it. A unit that fails its sign-off does not stop the next.
+# make pnr lays the two-hart build out unit by unit, because it is past
+# the size that one layout takes, with the units side by side under the
+# memory lock. The layout rule compares only the stamp's hash. A unit
+# whose stamp names the tree's hash keeps its folder, finished or only
+# started, and the flow's own rules resume it. A unit that fails its
+# layout or its sign-off does not stop the others, but fails the target.
+PNR_PARALLEL ?= $(words $(PNR_UNITS))
+
 pnr: flow-home
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(PNR_UNITS)) \
+	  && echo "make pnr: all of $(PNR_UNITS) laid out and signed off" \
+	  || { echo "error: make pnr: a unit failed its layout or its sign-off" >&2; exit 1; }
 
 # A block is reused from this build folder as it is while its stamp names
 # the tree's hash and a finished run. Otherwise its layout rule runs.

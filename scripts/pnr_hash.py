@@ -14,6 +14,7 @@ MACRO_BLACKBOXES = "syn/sbt_macros_bb.v"
 # config is the one the parent's block rule reads.
 UNITS = {
     "enc_front": ("syn/blocks/sbt_frontend/config.mk", []),
+    "enc_data": ("syn/blocks/sbt_enc_data/config.mk", []),
     "enc_back": ("syn/blocks/sbt_enc_back/config.mk", []),
     "fabric": ("syn/config.mk", ["SBT_UNIT=fabric"]),
     "top2": ("syn/blocks/config.mk", []),

@@ -19,7 +19,7 @@ STAGES = [
     ("final", "6_final.odb", "6_report.json", "finish"),
 ]
 STAGE_NAMES = [stage[0] for stage in STAGES]
-CLOCKS = {"enc_front": ["clk_core"], "enc_back": ["clk_core"],
+CLOCKS = {"enc_front": ["clk_core"], "enc_data": ["clk_core"], "enc_back": ["clk_core"],
           "fabric": ["clk_core", "clk_fabric"], "top2": ["clk_core", "clk_fabric"]}
 CORNERS = ("WC", "BC")
 ROUTING = ("every net routed", "unrouted nets", "router DRC report empty", "no router DRC report",

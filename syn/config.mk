@@ -6,9 +6,9 @@ SBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # timing, because ABC cannot optimize across a kept boundary. shell is the
 # full-size block with sbt_encoder as a blackbox, and top joins the
 # encoder_flat and shell netlists into the full-size design for make synth.
-# enc_front and enc_back are the encoder's two layout units, each timed
-# with the boundary delays of the SDC. fabric is the fabric side of the
-# two-hart build. top2 is the two-hart build itself, with both encoder
+# enc_front, enc_data and enc_back are the encoder's three layout units,
+# each timed with the boundary delays of the SDC. fabric is the fabric side of the
+# two-hart build. top2 is the two-hart build itself, with the three encoder
 # units of each hart as hardened blocks. It and its blocks are built from
 # the configs under blocks/, which the flow's block rule expects beside
 # the parent's config.
@@ -24,6 +24,10 @@ ifeq ($(SBT_UNIT),enc_front)
   export CORE_UTILIZATION = 45
 else ifeq ($(SBT_UNIT),enc_back)
   export DESIGN_NAME = sbt_enc_back
+  SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
+  export CORE_UTILIZATION = 45
+else ifeq ($(SBT_UNIT),enc_data)
+  export DESIGN_NAME = sbt_enc_data
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_encoder.f
   export CORE_UTILIZATION = 45
 else ifneq ($(filter encoder encoder_flat,$(SBT_UNIT)),)
@@ -61,13 +65,13 @@ else ifeq ($(SBT_UNIT),top2)
   SBT_FILE_LIST = $(SBT_ROOT)/rtl/sbt_top_syn.f
   export VERILOG_TOP_PARAMS = NUM_HARTS 2 BUF_BYTES 16384
   export CORE_UTILIZATION = 30
-  BLOCKS = sbt_frontend sbt_enc_back
+  BLOCKS = sbt_frontend sbt_enc_data sbt_enc_back
   export SYNTH_BLACKBOXES = $(BLOCKS)
   export PDN_TCL = $(SBT_ROOT)/syn/blocks/top_pdn.tcl
   $(foreach block,$(BLOCKS),$(if $(wildcard $(dir $(DESIGN_CONFIG))$(block)/config.mk),,\
     $(error top2 needs $(dir $(DESIGN_CONFIG))$(block)/config.mk, so build it from blocks/config.mk)))
 else
-  $(error SBT_UNIT must be enc_front, enc_back, encoder, encoder_flat, shell, top, fabric or top2)
+  $(error SBT_UNIT must be enc_front, enc_data, enc_back, encoder, encoder_flat, shell, top, fabric or top2)
 endif
 
 export PLATFORM = asap7

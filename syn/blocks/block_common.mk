@@ -23,6 +23,11 @@ export PLACE_DENSITY = 0.55
 # edges, so that no edge takes most of a block's inputs.
 export PRE_IO_PLACEMENT_TCL = $(SBT_BLOCK_DIR)pin_regions.tcl
 
+# MACRO ROWS
+# A block with register files places them in two rows, and its pin file
+# finds the edge stretches that the rows leave free with this script.
+export SBT_MACRO_EDGES_TCL = $(SBT_BLOCK_DIR)macro_edges.tcl
+
 # ABSTRACT
 # The flow's block rule names a typical model beside the LEF and reruns
 # until it exists, so the abstract step adds a typical scene and the flow

@@ -11,7 +11,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../block_common.mk
 # placer's own placement built a wall along the input edge instead.
 export CORE_UTILIZATION = 30
 export SBT_MACRO_ROW_START = 0.25
-export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
+export MACRO_PLACEMENT_TCL = $(SBT_BLOCK_DIR)macro_rows.tcl
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pins.tcl
 
 # HOLD REPAIR

@@ -1,10 +1,11 @@
 # ROWS
-# Eight register files stand along the bottom edge and eight along the
-# top, pins to the left, from a quarter of the core width to its right
-# end. The band between the rows stays free of macros, so the logic and
-# every wire to the right-hand outputs cross it on M2 and M4. The left
-# quarter of the top and bottom edges keeps room for input pins.
-set per_row 8
+# Sourced by the flow to place an encoder block's register files: half of
+# them stand along the bottom edge and half along the top, pins to the
+# left, from SBT_MACRO_ROW_START of the core width to its right end. The
+# band between the rows stays free of macros, so the logic and every wire
+# to the right-hand outputs cross it on M2 and M4. The left part of the
+# top and bottom edges keeps room for input pins. The back end has
+# sixteen register files and the data unit eight.
 set halo 2.0
 set row_start $::env(SBT_MACRO_ROW_START)
 
@@ -25,9 +26,10 @@ foreach inst [$block getInsts] {
     set height [expr {double([[$inst getMaster] getHeight]) / $dbu}]
   }
 }
-if { [llength $names] != 2 * $per_row } {
-  error "expected [expr {2 * $per_row}] macros, found [llength $names]"
+if { ![llength $names] || [llength $names] % 2 } {
+  error "expected an even number of macros, found [llength $names]"
 }
+set per_row [expr {[llength $names] / 2}]
 
 # Origins are snapped to 0.432 um in x and 2.16 um in y, common multiples
 # of the site, the row and the M3 to M5 track pitches, so that every M4 pin
