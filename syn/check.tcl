@@ -142,6 +142,53 @@ proc report_sizes {top netlist} {
   puts $report ""
 }
 
+# CLOCKS AND PORT DELAYS
+# Each clock must have its specified period, and every port but the
+# clocks must carry both a minimum and a maximum delay in the SDC that
+# the flow wrote for this stage. A delay given without -min or -max
+# counts as both.
+set periods [dict create clk_core 1667 clk_fabric 2500]
+foreach clock $clocks {
+  set period [get_property [get_clocks $clock] period]
+  if {abs($period - [dict get $periods $clock]) > 0.01} {
+    fail [format "%s period %.1f ps, not the specified %d ps" $clock $period [dict get $periods $clock]]
+  }
+}
+set delays [dict create]
+set handle [open $sdc_file]
+while {[gets $handle line] >= 0} {
+  if {[regexp {^set_(?:input|output)_delay\s} $line] \
+      && ([regexp {\[get_ports \{(.+)\}\]\s*$} $line -> names]
+        || [regexp {\[get_ports (\S+)\]\s*$} $line -> names])} {
+    set kinds [lmap kind {min max} {
+      if {[string first "-$kind " $line] < 0 && ([string first "-min " $line] >= 0 \
+        || [string first "-max " $line] >= 0)} continue
+      set kind
+    }]
+    foreach name $names {
+      foreach kind $kinds {
+        dict set delays $name $kind 1
+      }
+    }
+  }
+}
+close $handle
+set undelayed {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name in {clk_core clk_fabric}} continue
+  if {![dict exists $delays $name min] || ![dict exists $delays $name max]} {
+    lappend undelayed $name
+  }
+}
+if {[llength $undelayed]} {
+  fail "[llength $undelayed] ports without both a minimum and a maximum delay, first\
+    [lrange [lsort -dictionary $undelayed] 0 4]"
+} else {
+  puts $report "clock periods as specified, and every port has a minimum and a maximum delay"
+}
+puts $report ""
+
 set encoder_paths {}
 if {$stage eq "synth"} {
   report_sizes $::env(DESIGN_NAME) $::env(RESULTS_DIR)/1_2_yosys.v

@@ -182,11 +182,17 @@ if {$has_fabric} {
   }
 }
 
-# Configuration ports of a layout unit, for the same reason.
+# Configuration ports of a layout unit, for the same reason. They still
+# get the boundary delays, so that every port has a minimum and a maximum
+# delay, but no path through them is timed.
 if {[llength $ports(config_in)]} {
+  port_delay input clk_core -max [expr {$boundary_share * $core_period}] $ports(config_in)
+  port_delay input clk_core -min 0 $ports(config_in)
   set_false_path -from $ports(config_in)
 }
 if {[llength $ports(config_out)]} {
+  port_delay output clk_core -max [expr {$boundary_share * $core_period}] $ports(config_out)
+  port_delay output clk_core -min 0 $ports(config_out)
   set_false_path -to $ports(config_out)
 }
 
