@@ -383,7 +383,10 @@ FLOW_MALLOC ?= $(shell $(LDCONFIG) -p 2>/dev/null | awk '/libjemalloc\.so\.2 / {
 # Every flow step takes as many threads as the machine has cores, unless
 # FLOW_JOBS says otherwise.
 FLOW_JOBS ?= $(CI_CORES)
-FLOW_MAKE_WITH = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's rules name some files that only an earlier step writes, with
+# no rule of their own, so the flow runs one job at a time and stops at
+# its first failure, whatever job slots or -k a calling make passes on.
+FLOW_MAKE_WITH = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )$(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(FLOW_JOBS)
 FLOW_MAKE = $(call FLOW_MAKE_WITH,syn/config.mk)
 
