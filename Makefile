@@ -375,18 +375,22 @@ FORCE:
 # SYNTHESIS AND LAYOUT
 # The detailed router builds and frees its workers batch by batch. Under
 # glibc's allocator the freed pages stay with the process, and the back
-# end's router passed 24 GiB in its second pass, so the flow runs with
-# jemalloc preloaded where the system has it, which returns the pages
-# between batches.
+# end's router passed 24 GiB in its second pass, so the detailed route
+# runs with jemalloc preloaded where the system has it, which returns the
+# pages between batches. No other step takes it: with jemalloc preloaded,
+# OpenROAD's timing search on more than one thread ended on a segmentation
+# fault in the full-size check, where it passed on one thread or under
+# glibc's allocator.
 LDCONFIG ?= ldconfig
 FLOW_MALLOC ?= $(shell $(LDCONFIG) -p 2>/dev/null | awk '/libjemalloc\.so\.2 / { print $$NF; exit }')
+FLOW_ROUTE_MALLOC = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )
 # Every flow step takes as many threads as the machine has cores, unless
 # FLOW_JOBS says otherwise.
 FLOW_JOBS ?= $(CI_CORES)
 # The flow's rules name some files that only an earlier step writes, with
 # no rule of their own, so the flow runs one job at a time and stops at
 # its first failure, whatever job slots or -k a calling make passes on.
-FLOW_MAKE_WITH = $(if $(FLOW_MALLOC),LD_PRELOAD=$(FLOW_MALLOC) )$(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
+FLOW_MAKE_WITH = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(BUILD_DIR)/syn) NUM_CORES=$(FLOW_JOBS)
 FLOW_MAKE = $(call FLOW_MAKE_WITH,syn/config.mk)
 
@@ -514,7 +518,7 @@ $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
 	  ($(PNR_SHARED) && $(call UNIT_CHECK_MAKE,$*) $$stage) || exit 1; \
 	done
 	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && \
-	  ($(PNR_ALONE) && $(call UNIT_CHECK_MAKE,$*) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_ROUTE_ODB))
+	  ($(PNR_ALONE) && $(FLOW_ROUTE_MALLOC)$(call UNIT_CHECK_MAKE,$*) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_ROUTE_ODB))
 	@($(PNR_SHARED) && $(call UNIT_MAKE,$*))
 	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && read hash state < $(PNR_STAMP) && \
 	  echo "$$hash finished" > $(PNR_STAMP)
