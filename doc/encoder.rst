@@ -6,10 +6,9 @@ queues into three units: the front end (``sbt_frontend``), the data unit
 (``sbt_enc_data``), which holds the data queue and the data compressor,
 and the back-end unit (``sbt_enc_back``), which holds the main and barrier
 queues (``sbt_evq``, ``sbt_bq``), the data packet output queue and the
-back end (``sbt_backend``). Every port between them is registered. The
-front end and the back-end unit are layout units, whose ports to the data
-unit the SDC constrains as unit boundaries, and the data unit has no
-layout target of its own (Layout below). The data unit is used only
+back end (``sbt_backend``). Every port between them is registered, and
+each of the three is a layout unit whose ports to the others the SDC
+constrains as unit boundaries (Layout below). The data unit is used only
 while data trace is on (see Front-end data items, Data unit and Back-end
 data path).
 
@@ -599,21 +598,32 @@ Layout
 ------
 
 The two-hart build is laid out unit by unit from one config and one SDC.
-``make pnr`` runs the three units in turn:
+``make pnr`` lays out four units:
 
-* ``make pnr-enc_front`` and ``make pnr-enc_back`` lay out one encoder unit
-  from the block config that the parent's block rule reads, with the rule's
-  own goal (``generate_abstract``). That single run is the unit's sign-off
-  and also the block that the parent uses. The front end's block config
-  only overrides the unit name and includes the shared block settings
-  below. The back end's also sets its own floorplan (Floorplan below).
+* ``make pnr-enc_front``, ``make pnr-enc_data`` and ``make pnr-enc_back``
+  lay out one encoder unit each from the block config that the parent's
+  block rule reads, with the rule's own goal (``generate_abstract``). That
+  single run is the unit's sign-off and also the block that the parent
+  uses. The front end's block config only overrides the unit name and
+  includes the shared block settings below. The data unit's and the back
+  end's also set their own floorplans (Floorplan below).
 * ``make pnr-fabric`` lays out the fabric side at two harts and 16 KB from
   the main config.
 
-The data unit has no block config, so ``make pnr`` does not lay it out,
-and in ``make pnr-top2`` it is placed at the parent's top level with the
-fabric side. Sign-off, section Layout, lists the layout targets and what
-each one checks.
+The units run side by side. A detailed router takes up to 22.5 GB of the
+24 GB machine and the other steps a few GB each, so every flow stage and
+sign-off check of a unit holds one lock file of the build folder shared,
+and each detailed route holds it alone. A router that waits for the lock
+first takes a second lock file that every shared holder passes through,
+so steps that start later queue behind it. The routers run on six
+threads (``PNR_ROUTE_JOBS``), the count at which their peak memory was
+measured, and the other steps on every core (``FLOW_JOBS``). Only the
+detailed route runs with jemalloc preloaded, which returns the router's
+freed pages between batches of workers. Under jemalloc, OpenROAD's timing
+search on more than one thread ended on a segmentation fault in the
+full-size check of ``make synth``, where the same check passed on one
+thread or under glibc's allocator. Sign-off, section Layout, lists the
+layout targets and what each one checks.
 
 Port delays
 ~~~~~~~~~~~
@@ -714,14 +724,16 @@ The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
   edge, so that the front end's outputs face the data unit's and the back
   end's inputs.
 
-The back end has a floorplan of its own (``syn/blocks/sbt_enc_back/``) at
-30% utilization. Its sixteen register files block M1 to M4 and the block
-stops at M5, so no horizontal wire can cross a macro. The macros
-therefore stand in two rows of eight along the top and bottom edges, pins
-to the left, from a quarter of the core width to its right end. The band
-between the rows holds the logic and every wire towards the outputs.
-Each macro's 2 um halo is drawn as a hard placement blockage, because the
-placer ignores its own halos once every macro is fixed.
+The back end and the data unit have floorplans of their own
+(``syn/blocks/sbt_enc_back/``, ``syn/blocks/sbt_enc_data/``) at 30%
+utilization. Their register files (sixteen in the back end, eight in the
+data unit) block M1 to M4 and the blocks stop at M5, so no horizontal
+wire can cross a macro. The macros therefore stand in two rows of equal
+length along the top and bottom edges, pins to the left, from a quarter
+of the core width to its right end (``syn/blocks/macro_rows.tcl``). The
+band between the rows holds the logic and every wire towards the
+outputs. Each macro's 2 um halo is drawn as a hard placement blockage,
+because the placer ignores its own halos once every macro is fixed.
 
 Every macro origin lies on a 0.432 um grid in x and a 2.16 um grid in y,
 common multiples of the site, the row and the M3 to M5 track pitches, so
@@ -729,8 +741,9 @@ the macros' M4 pins lie on M4 tracks. A macro off that grid passes global
 routing, but the detailed router finds no path into its pins (DRT-0255),
 so the rule applies to any hand placement.
 
-The back end's pin file reads the placed macro boxes and keeps every pin
-stretch 6 um clear of them. No input pin faces a macro.
+Each of the two pin files reads the placed macro boxes
+(``syn/blocks/macro_edges.tcl``) and keeps every pin stretch 6 um clear of
+them. No input pin faces a macro. The back end's pins:
 
 ==========================================  ====================================
 pins                                        edge
@@ -745,7 +758,20 @@ clock and reset                             top, left of the macro row
 every output                                right, between the macro rows
 ==========================================  ====================================
 
-The rows let the block stop at M5, so M6 and M7 over it stay free for
+The data unit's pins:
+
+==========================================  ====================================
+pins                                        edge
+==========================================  ====================================
+``dq_push``, ``dq_take``                    left
+low half of ``dq_data``                     left
+high half of ``dq_data``                    bottom, left of the macro row
+``cfg_*``, ``hart_enable``                  top, left of the macro row
+``fabric_reset``, clock and reset           top, left of the macro row
+``dp_*`` (``dp_take`` too), ``data_idle``   right, between the macro rows
+==========================================  ====================================
+
+The rows let the blocks stop at M5, so M6 and M7 over them stay free for
 the parent.
 
 Block reuse

@@ -13,25 +13,30 @@ Layout
 
 The two-hart build (two harts and a 16 KB buffer) is far past 40,000
 cells, so ``make pnr`` lays it out unit by unit from one config and one
-SDC. It runs three units in turn:
+SDC. It lays out four units side by side, with one detailed router at a
+time (Encoder microarchitecture, section Layout):
 
 * ``make pnr-enc_front``, the encoder front end (``sbt_frontend``,
   ingress to admission) at 600 MHz;
+* ``make pnr-enc_data``, the encoder data unit (``sbt_enc_data``, the data
+  queue with its macros and the data compressor) at 600 MHz;
 * ``make pnr-enc_back``, the encoder back end (``sbt_enc_back``, both
   queues with their macros and the back end to the packer) at 600 MHz;
 * ``make pnr-fabric``, the fabric side of the two-hart build (FIFOs,
   funnel, 16 KB buffer, AXI writer, registers, timebase and both reset
   synchronizers) in both clock domains.
 
-The data unit (``sbt_enc_data``) has no layout target of its own, so
-``make pnr`` does not lay it out.
-
 Each unit's run is its own sign-off. After routing, every net must be
 routed with no router DRC violation, and setup and hold slack must be
-non-negative at the slow (WC) and fast (BC) corners. ``make pnr-top2``
-then lays out ``sbt_top`` at two harts with each hart's front end and back
-end as hardened blocks through the stock flow's BLOCKS mechanism and the
-fabric side at the top level. It is the joined check of the boundary
+non-negative at the slow (WC) and fast (BC) corners. Each clock must
+have its specified period, and every port but the clocks must carry a
+minimum and a maximum delay in the SDC that the flow wrote, which the
+check reads back. The configuration ports keep their false paths but get
+the boundary delays too. ``make pnr`` fails when any unit fails its
+layout or its check, and the other units still run. ``make pnr-top2``
+then lays out ``sbt_top`` at two harts with each hart's three encoder
+units as hardened blocks through the stock flow's BLOCKS mechanism and
+the fabric side at the top level. It is the joined check of the boundary
 delays, because the parent's clock tree balances the blocks by their
 clock-tree models. ``make pnr-link`` is a quicker check that the joined
 build links, through the parent's floorplan. ``make pnr-check UNIT=name

@@ -199,7 +199,7 @@ if {$stage eq "synth"} {
 # over the endpoints given. Recovery and removal checks have no clock of
 # their own.
 proc worst_slack {args} {
-  set paths [find_timing_paths -group_path_count 1 {*}$args]
+  set paths [find_timing_paths -sort_by_slack -group_path_count 1 {*}$args]
   return [expr {[llength $paths] ? [get_property [lindex $paths 0] slack] : ""}]
 }
 
@@ -285,6 +285,27 @@ if {$kept} {
   puts $report "units kept as modules, slacks for reference only"
 }
 report_slack $groups {} [expr {!$kept}]
+
+# PATHS UNDER A MAXIMUM DELAY
+# A path held by the crossing bound of the SDC leaves its clock's group
+# for OpenSTA's path delay group, so that group is judged as well. Before
+# placement its recovery paths carry unbuffered resets, so only its data
+# pins and outputs are judged until then.
+puts $report ""
+set bounded [expr {$order >= 2 ? {} : [list -to [concat $data_pins [all_outputs]]]}]
+puts $report [expr {$order >= 2 ? "paths under a maximum delay" \
+  : "paths under a maximum delay, to data pins and outputs before placement"}]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set slack [worst_slack -path_group [list "path delay"] -path_delay $delay -corner $corner {*}$bounded]
+    puts $report [format "  %-3s %-3s %s" $corner $delay \
+      [expr {$slack eq "" ? "no constrained path" : [format "worst slack %8.1f ps" $slack]}]]
+    if {!$kept && $slack ne "" && $slack < 0} {
+      set failed 1
+    }
+  }
+}
+puts $report ""
 
 # Before placement the total would count the unbuffered reset paths.
 if {$order >= 2} {

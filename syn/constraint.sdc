@@ -175,8 +175,14 @@ if {$has_fabric} {
 
   # The register file refuses configuration writes while a hart is
   # enabled, and the encoder samples its configuration after its enable
-  # has crossed, so configuration needs no delay requirement.
-  set config_regs [get_cells -hierarchical -quiet *u_regs*sbt_reg_*]
+  # has crossed, so configuration needs no delay requirement. Only the
+  # registers behind the cfg_* outputs are cut. Every other register
+  # reaches clk_core through a synchronizer or keeps the crossing bound.
+  set config_regs {}
+  foreach name {hart_cfg hart_dcfg cmp_addr cmp_ctrl ctx_value ctx_mask sync_per stall_limit
+      ovf_space} {
+    lappend config_regs {*}[get_cells -hierarchical -quiet *u_regs*sbt_reg_${name}*]
+  }
   if {[llength $config_regs]} {
     set_false_path -from $config_regs -to [get_clocks clk_core]
   }
@@ -197,15 +203,18 @@ if {[llength $ports(config_out)]} {
 }
 
 # Gray ports of a layout unit split the gray bound. Each side gets 40%, and
-# the rest is left for top-level wire.
+# the rest is left for top-level wire. Like the whole bound, each share
+# ignores clock latency on both sides.
 set gray_port_bound [expr {0.40 * $gray_bound}]
 if {[llength $ports(gray_in)]} {
-  port_delay input clk_core 0 $ports(gray_in)
-  set_max_delay $gray_port_bound -from $ports(gray_in)
+  port_delay input clk_core -max 0 $ports(gray_in)
+  port_delay input clk_core -min 0 $ports(gray_in)
+  set_max_delay $gray_port_bound -ignore_clock_latency -from $ports(gray_in)
   set_false_path -hold -from $ports(gray_in)
 }
 if {[llength $ports(gray_out)]} {
-  port_delay output clk_core 0 $ports(gray_out)
+  port_delay output clk_core -max 0 $ports(gray_out)
+  port_delay output clk_core -min 0 $ports(gray_out)
   set_max_delay $gray_port_bound -ignore_clock_latency -to $ports(gray_out)
   set_false_path -hold -to $ports(gray_out)
 }
