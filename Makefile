@@ -419,9 +419,17 @@ FLOW_TIMES = for log in $(addprefix $(SYN_LOGS)/,$(1)); do \
 # sbt_encoder as a blackbox. OpenROAD cannot link the shell alone, so it
 # stops at its netlist, and top links the two netlists into the full-size
 # design, which is timed with all eight encoders in place.
+# The flow's synthesis rules do not see a change to an include file or a
+# hook script, so each netlist is stamped with the hash of its sources as
+# a layout is, and the joined netlist is always linked again.
 synth: flow-home
+	@$(call PNR_PREPARE,encoder_flat)
+	@$(call PNR_PREPARE,shell)
+	rm -rf $(foreach kind,results logs reports objects,$(SYN_DIR)/$(kind)/asap7/sbt/top)
 	$(FLOW_MAKE) SBT_UNIT=encoder_flat synth
+	@$(call PNR_FINISH,encoder_flat)
 	$(FLOW_MAKE) SBT_UNIT=shell $(abspath $(SYN_DIR)/results/asap7/sbt/shell/1_2_yosys.v)
+	@$(call PNR_FINISH,shell)
 	$(FLOW_MAKE) SBT_UNIT=top synth
 	@$(call FLOW_TIMES,encoder_flat/1_*.log shell/1_?_*.log top/1_*.log)
 	@$(call FLOW_CHECK,top,synth)
@@ -481,6 +489,22 @@ PNR_FOLDERS = $(foreach kind,results logs reports objects,$(SYN_DIR)/$(kind)/$$f
 PNR_STAMP = $(SYN_DIR)/results/$$folder/pnr_hash.txt
 PNR_UNIT_HASH = hash=$$($(PNR_HASH) $(1)) && folder=$$($(PNR_HASH) --folder $(1)) && test -n "$$folder"
 
+# A run of the tree's hash is resumed, less the logs of steps that failed
+# or were ended, because the flow keeps a failed step's log under its
+# final name and takes a step whose product is that log for done.
+PNR_FAILED_LOGS = grep -l -E '^Command (exited with non-zero status|terminated by signal)' \
+  $(SYN_DIR)/logs/$$folder/*.log 2>/dev/null
+PNR_PREPARE = $(call PNR_UNIT_HASH,$(1)) || exit 1; \
+  if [ "$$(cut -d' ' -f1 $(PNR_STAMP) 2>/dev/null)" != "$$hash" ]; then \
+    echo "$(1): no run of hash $$hash in the build folder, so it starts from an empty folder"; \
+    rm -rf $(PNR_FOLDERS); \
+  else \
+    for log in $$($(PNR_FAILED_LOGS)); do echo "$(1): runs the failed step of $$log again"; rm -f $$log; done; \
+  fi; \
+  mkdir -p $(SYN_DIR)/results/$$folder && echo "$$hash started" > $(PNR_STAMP)
+PNR_FINISH = folder=$$($(PNR_HASH) --folder $(1)) && test -n "$$folder" && read hash state < $(PNR_STAMP) && \
+  echo "$$hash finished" > $(PNR_STAMP)
+
 .PHONY: pnr-top2 pnr-link pnr-check $(addprefix pnr-,$(PNR_ALL_UNITS)) \
   $(addprefix pnr-layout-,$(PNR_ALL_UNITS))
 
@@ -508,20 +532,15 @@ PNR_STAGES := synth floorplan place cts grt
 PNR_ROUTE_ODB = $(abspath $(SYN_DIR))/results/$$folder/5_2_route.odb
 
 $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%: flow-home
-	@$(call PNR_UNIT_HASH,$*) || exit 1; \
-	if [ "$$(cut -d' ' -f1 $(PNR_STAMP) 2>/dev/null)" != "$$hash" ]; then \
-	  echo "$*: no run of hash $$hash in the build folder, so the unit is laid out from the start"; \
-	  rm -rf $(PNR_FOLDERS); \
-	fi; \
-	mkdir -p $(SYN_DIR)/results/$$folder && echo "$$hash started" > $(PNR_STAMP)
+	@$(call PNR_PREPARE,$*)
+	@test -n "$(FLOW_MALLOC)" || echo "warning: no jemalloc on this system, so the detailed router runs under glibc's allocator, which has run out of memory on the back end"
 	@for stage in $(PNR_STAGES); do \
 	  ($(PNR_SHARED) && $(call UNIT_CHECK_MAKE,$*) $$stage) || exit 1; \
 	done
 	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && \
 	  ($(PNR_ALONE) && $(FLOW_ROUTE_MALLOC)$(call UNIT_CHECK_MAKE,$*) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_ROUTE_ODB))
 	@($(PNR_SHARED) && $(call UNIT_MAKE,$*))
-	@folder=$$($(PNR_HASH) --folder $*) && test -n "$$folder" && read hash state < $(PNR_STAMP) && \
-	  echo "$$hash finished" > $(PNR_STAMP)
+	@$(call PNR_FINISH,$*)
 
 # A unit's layout prints to a log of its own in the build folder, so that
 # the units of make pnr do not mix their output.

@@ -10,13 +10,16 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 MACRO_BLACKBOXES = "syn/sbt_macros_bb.v"
 
-# Each layout unit and the flow config that selects it. A hardened block's
-# config is the one the parent's block rule reads.
+# Each layout unit, and each netlist of make synth, with the flow config
+# that selects it. A hardened block's config is the one the parent's block
+# rule reads.
 UNITS = {
     "enc_front": ("syn/blocks/sbt_frontend/config.mk", []),
     "enc_data": ("syn/blocks/sbt_enc_data/config.mk", []),
     "enc_back": ("syn/blocks/sbt_enc_back/config.mk", []),
     "fabric": ("syn/config.mk", ["SBT_UNIT=fabric"]),
+    "encoder_flat": ("syn/config.mk", ["SBT_UNIT=encoder_flat"]),
+    "shell": ("syn/config.mk", ["SBT_UNIT=shell"]),
     "top2": ("syn/blocks/config.mk", []),
 }
 
