@@ -8,8 +8,12 @@ module tb_sbt_enc_data;
   localparam int DP_DEPTH = 16;
   localparam int MAP_BITS = 28;
 
-  logic clk_core = 1'b0;
+  logic clk_core;
+  // The bound checker disables its properties on this reset, which the unit
+  // takes asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_core_n = 1'b0;
+  /* verilator lint_on SYNCASYNCNET */
   logic [28:0] cfg_hart = '0;
   logic [6:0] cfg_data = '0;
   logic hart_enable = 1'b0;
@@ -19,9 +23,10 @@ module tb_sbt_enc_data;
   wire [2:0] dq_take;
   wire [2:0] dp_push;
   wire [4*DP_W-1:0] dp_data;
-  logic [2:0] dp_take = '0;
+  logic [2:0] dp_take;
   wire data_idle;
 
+  initial clk_core = 1'b0;
   always #1 clk_core = ~clk_core;
 
   sbt_enc_data dut (
@@ -75,6 +80,57 @@ module tb_sbt_enc_data;
   int unsigned dpmaps;
   int unsigned resets;
 
+  // READ-SET PLAN
+  // The stream is cut into read sets as the compressor reads it from a full
+  // window. A set holds up to four entries, ends before an entry with BEFORE
+  // set unless that entry is first, and ends after an entry with AFTER set.
+  // The packet stage spends one cycle on a set, one more for each barrier
+  // run, and two more when its items need more than four output entries.
+  typedef struct {
+    int last_entry;
+    int out_begin;
+    int out_end;
+    int take_due;
+    int out_due;
+  } read_set_t;
+
+  bit rate_plan;
+  read_set_t plan_sets[$];
+  int plan_entries;
+  int plan_count;
+  bit plan_before;
+  bit plan_after;
+  int plan_item_out;
+  int plan_out_begin;
+  int plan_cycles;  // packet-stage cycles of the sets closed so far
+
+  task automatic plan_close();
+    read_set_t set;
+    int cost;
+    cost = 1 + int'(plan_before) + int'(plan_after) + (plan_item_out > 4 ? 2 : 0);
+    set.last_entry = plan_entries - 1;
+    set.out_begin = plan_out_begin;
+    set.out_end = int'(checked) + expect_q.size();
+    set.take_due = plan_cycles;
+    set.out_due = plan_cycles + cost - 1;
+    plan_sets.push_back(set);
+    plan_cycles += cost;
+    plan_count = 0;
+    plan_after = 0;
+  endtask
+
+  task automatic plan_start();
+    plan_sets.delete();
+    plan_entries = 0;
+    plan_count = 0;
+    plan_before = 0;
+    plan_after = 0;
+    plan_item_out = 0;
+    plan_out_begin = 0;
+    plan_cycles = 0;
+    rate_plan = 1;
+  endtask
+
   function automatic logic [63:0] canon(input logic [63:0] value);
     logic [63:0] result;
     result = value;
@@ -124,11 +180,11 @@ module tb_sbt_enc_data;
     logic [63:0] r;
     logic [63:0] d;
     logic [63:0] diff;
-    int slot;
+    logic [3:0] slot;
     bit hit;
     out_t entry;
     a = canon(raw);
-    slot = table_size == 0 ? 0 : int'(index) % table_size;
+    slot = table_size == 0 ? 4'd0 : 4'(int'(index) % table_size);
     hit = 0;
     if (table_size != 0 && ref_valid[slot]) begin
       hit = a == canon(ref_last[slot] + {{48{ref_stride[slot][15]}}, ref_stride[slot]});
@@ -176,15 +232,31 @@ module tb_sbt_enc_data;
   endtask
 
   task automatic ref_entry(input entry_t e);
+    int item_begin;
+    if (rate_plan && e.bar_before != 0 && plan_count > 0) plan_close();
+    if (rate_plan && plan_count == 0) begin
+      plan_before = e.bar_before != 0;
+      plan_out_begin = int'(checked) + expect_q.size();
+      plan_item_out = 0;
+    end
     for (int n = 0; n < e.bar_before; n++) ref_barrier();
+    item_begin = expect_q.size();
     if (e.item) ref_item(e.addr, e.index);
+    plan_item_out += expect_q.size() - item_begin;
     for (int n = 0; n < e.bar_after; n++) ref_barrier();
+    if (rate_plan) begin
+      plan_entries++;
+      plan_count++;
+      plan_after = e.bar_after != 0;
+      if (plan_after || plan_count == 4) plan_close();
+    end
   endtask
 
   // FRONT END MODEL
   int credits;
   int queued;  // output entries held by the back end model
   int drain_percent;
+  bit drain_prompt;  // take every output entry in the cycle after its push
   bit reset_seen;
 
   task automatic push_group(input entry_t group[$]);
@@ -234,72 +306,171 @@ module tb_sbt_enc_data;
   int idle_push_cycle;
   int latency_checked;
 
-  always @(posedge clk_core) begin
-    cycle++;
-    if (rst_core_n) begin
-      if (dq_push != 0 && data_idle && idle_push_cycle < 0) idle_push_cycle = cycle;
-      if (dp_push != 0 && idle_push_cycle >= 0) begin
-        // A hit sends nothing and credits may be out, so only the fastest
-        // case must meet the figure, and none may beat it.
-        if (cycle - idle_push_cycle < FIRST_ENTRY_CYCLES) begin
-          $display("FAIL first entry %0d cycles after the push, want %0d", cycle - idle_push_cycle,
-                   FIRST_ENTRY_CYCLES);
-          errors++;
-        end
-        if (cycle - idle_push_cycle == FIRST_ENTRY_CYCLES) latency_checked++;
-        idle_push_cycle = -1;
-      end
-      credits += int'(dq_take);
-      if (reset_seen && (dp_push != 0 || dq_take != 0)) begin
-        $display("FAIL push %0d or take %0d in the cycle after a fabric reset", dp_push, dq_take);
+  // RATE AND IDLE MONITORS
+  // With the output credits returned at once, the packet stage alone sets the
+  // pace, so the bound of a run is the sum of its read-set costs. Counted from
+  // the run's first take, set k must be taken by the costs of the sets before
+  // it, and its last output must leave RATE_OUT_LATENCY cycles after that
+  // plus its own cost less one. A run of four-item sets without barriers
+  // therefore takes four entries a cycle. The slack does not accumulate, so
+  // any lasting loss of rate fails.
+  localparam int RATE_OUT_LATENCY = 5;  // take reported a cycle after s0, then s1 to s5
+  localparam int RATE_SLACK = 2;
+  localparam int IDLE_RISE = 2;  // credit count, then the registered idle
+
+  bit rate_on;
+  int rate_t0;
+  int rate_last_take;
+  int rate_taken;
+  int rate_take_next;
+  int rate_out_next;
+  int rate_take_late;
+  int rate_out_late;
+  int rate_fails;
+
+  bit idle_watch;
+  int idle_outstanding;
+  int idle_wait;
+  int idle_wait_max;
+  int idle_fails;
+
+  task automatic rate_monitor();
+    int late;
+    if (rate_t0 < 0 && dq_take != 0) rate_t0 = cycle;
+    if (dq_take != 0) rate_last_take = cycle;
+    rate_taken += int'(dq_take);
+
+    while (rate_take_next < plan_sets.size() && rate_taken > plan_sets[rate_take_next].last_entry) begin
+      late = cycle - rate_t0 - plan_sets[rate_take_next].take_due;
+      if (late > rate_take_late) rate_take_late = late;
+      if (late > RATE_SLACK && rate_fails < 4) begin
+        $display("FAIL rate: read set %0d taken %0d cycles after its due cycle %0d",
+                 rate_take_next, late, rate_t0 + plan_sets[rate_take_next].take_due);
+        rate_fails++;
         errors++;
       end
-      for (int k = 0; k < int'(dp_push); k++) begin
-        out_t got;
-        out_t want;
-        got.data  = dp_data[k*DP_W+:72];
-        got.len   = int'(dp_data[k*DP_W+72+:4]);
-        got.token = dp_data[k*DP_W+76];
-        if (expect_q.size() == 0) begin
-          $display("FAIL unexpected entry len %0d token %0d data %h", got.len, got.token, got.data);
+      rate_take_next++;
+    end
+
+    while (rate_out_next < plan_sets.size() && int'(checked) >= plan_sets[rate_out_next].out_end) begin
+      if (plan_sets[rate_out_next].out_end > plan_sets[rate_out_next].out_begin) begin
+        late = cycle - rate_t0 - RATE_OUT_LATENCY - plan_sets[rate_out_next].out_due;
+        if (late > rate_out_late) rate_out_late = late;
+        if (late > RATE_SLACK && rate_fails < 4) begin
+          $display("FAIL rate: output of read set %0d left %0d cycles after its due cycle %0d",
+                   rate_out_next, late,
+                   rate_t0 + RATE_OUT_LATENCY + plan_sets[rate_out_next].out_due);
+          rate_fails++;
           errors++;
-        end else begin
-          logic [71:0] mask;
-          want = expect_q.pop_front();
-          mask = '0;
-          for (int b = 0; b < want.len; b++) mask[8*b+:8] = 8'hff;
-          if (got.len != want.len || got.token != want.token || (got.data & mask) != want.data) begin
-            $display(
-                "FAIL entry %0d: got len %0d token %0d data %h, want len %0d token %0d data %h",
-                checked, got.len, got.token, got.data, want.len, want.token, want.data);
+        end
+      end
+      rate_out_next++;
+    end
+  endtask
+
+  // The idle output is registered, so in a cycle where it is high every
+  // earlier entry must have been taken, every expected output pushed and
+  // every output credit returned before this cycle's take.
+  task automatic idle_monitor();
+    bit empty;
+    idle_outstanding -= int'(dq_take);
+    empty = idle_outstanding == 0 && expect_q.size() == 0 && queued == 0 && dp_push == 0 &&
+        dp_take == 0 && ref_count == 0;
+    if (dq_push == 0 && data_idle && !empty && idle_fails < 4) begin
+      $display("FAIL idle high with %0d entries in the queue, %0d outputs due, %0d credits out",
+               idle_outstanding, expect_q.size(), queued + int'(dp_take));
+      idle_fails++;
+      errors++;
+    end
+    if (dq_push == 0 && empty && !data_idle) idle_wait++;
+    else idle_wait = 0;
+    if (idle_wait > idle_wait_max) idle_wait_max = idle_wait;
+    if (idle_wait > IDLE_RISE && idle_fails < 4) begin
+      $display("FAIL idle still low %0d cycles after everything left", idle_wait);
+      idle_fails++;
+      errors++;
+    end
+    idle_outstanding += int'(dq_push);
+  endtask
+
+  // The checks and the back-end model share counts with the stimulus through
+  // blocking assignments, so they run as loops on the clock edges rather than
+  // as clocked always blocks.
+  initial
+    forever begin
+      @(posedge clk_core);
+      cycle++;
+      if (rst_core_n) begin
+        if (dq_push != 0 && data_idle && idle_push_cycle < 0) idle_push_cycle = cycle;
+        if (dp_push != 0 && idle_push_cycle >= 0) begin
+          // A hit sends nothing and credits may be out, so only the fastest
+          // case must meet the figure, and none may beat it.
+          if (cycle - idle_push_cycle < FIRST_ENTRY_CYCLES) begin
+            $display("FAIL first entry %0d cycles after the push, want %0d",
+                     cycle - idle_push_cycle, FIRST_ENTRY_CYCLES);
             errors++;
           end
-          checked++;
+          if (cycle - idle_push_cycle == FIRST_ENTRY_CYCLES) latency_checked++;
+          idle_push_cycle = -1;
         end
-      end
-      queued += int'(dp_push);
-      if (queued > DP_DEPTH) begin
-        $display("FAIL output queue over-filled: %0d", queued);
-        errors++;
-      end
-      reset_seen = fabric_reset;
-      if (fabric_reset) begin
-        expect_q.delete();
-        queued = 0;
+        credits += int'(dq_take);
+        if (reset_seen && (dp_push != 0 || dq_take != 0)) begin
+          $display("FAIL push %0d or take %0d in the cycle after a fabric reset", dp_push, dq_take);
+          errors++;
+        end
+        for (int k = 0; k < int'(dp_push); k++) begin
+          out_t got;
+          out_t want;
+          got.data  = dp_data[k*DP_W+:72];
+          got.len   = int'(dp_data[k*DP_W+72+:4]);
+          got.token = dp_data[k*DP_W+76];
+          if (expect_q.size() == 0) begin
+            $display("FAIL unexpected entry len %0d token %0d data %h", got.len, got.token,
+                     got.data);
+            errors++;
+          end else begin
+            logic [71:0] mask;
+            want = expect_q.pop_front();
+            mask = '0;
+            for (int b = 0; b < want.len; b++) mask[8*b+:8] = 8'hff;
+            if (got.len != want.len || got.token != want.token || (got.data & mask) != want.data) begin
+              $display(
+                  "FAIL entry %0d: got len %0d token %0d data %h, want len %0d token %0d data %h",
+                  checked, got.len, got.token, got.data, want.len, want.token, want.data);
+              errors++;
+            end
+            checked++;
+          end
+        end
+        queued += int'(dp_push);
+        if (queued > DP_DEPTH) begin
+          $display("FAIL output queue over-filled: %0d", queued);
+          errors++;
+        end
+        reset_seen = fabric_reset;
+        if (fabric_reset) begin
+          expect_q.delete();
+          queued = 0;
+        end
+        if (rate_on) rate_monitor();
+        if (idle_watch) idle_monitor();
       end
     end
-  end
 
-  always @(negedge clk_core) begin
-    int t;
-    t = 0;
-    if (!fabric_reset && queued > 0 && $urandom_range(99) < drain_percent) begin
-      t = $urandom_range(4, 1);
-      if (t > queued) t = queued;
+  initial
+    forever begin
+      int t;
+      @(negedge clk_core);
+      t = 0;
+      if (!fabric_reset && queued > 0 && drain_prompt) begin
+        t = queued > 4 ? 4 : queued;
+      end else if (!fabric_reset && queued > 0 && $urandom_range(99) < drain_percent) begin
+        t = $urandom_range(4, 1);
+        if (t > queued) t = queued;
+      end
+      queued -= t;
+      dp_take = 3'(t);
     end
-    queued -= t;
-    dp_take <= 3'(t);
-  end
 
   // CONFIGURATION
   task automatic set_config(input int va_bits, input int size);
@@ -373,7 +544,7 @@ module tb_sbt_enc_data;
     return {$urandom(), $urandom()};
   endfunction
 
-  function automatic logic [63:0] next_addr(input int slot);
+  function automatic logic [63:0] next_addr(input logic [3:0] slot);
     int pick;
     pick = $urandom_range(99);
     if (pick < 85) begin
@@ -401,11 +572,10 @@ module tb_sbt_enc_data;
       end else begin
         items = $urandom_range(4, 1);
         for (int k = 0; k < items; k++) begin
-          int slot;
-          slot = $urandom_range(99) < 80 ? $urandom_range(5) : $urandom_range(15);
+          logic [3:0] slot;
+          slot = 4'($urandom_range(99) < 80 ? $urandom_range(5) : $urandom_range(15));
           group.push_back(
-              item(next_addr(slot), 4'(slot), $urandom_range(99) < 4 ? $urandom_range(2, 1) : 0, 0
-              ));
+              item(next_addr(slot), slot, $urandom_range(99) < 4 ? $urandom_range(2, 1) : 0, 0));
         end
         if ($urandom_range(99) < 5) group[items-1].bar_after = $urandom_range(2, 1);
       end
@@ -553,6 +723,154 @@ module tb_sbt_enc_data;
     wait_idle();
   endtask
 
+  // RATE CASES
+  int rate_runs;
+  int hold_runs;
+
+  function automatic entry_t rate_item(input int size, input int miss_percent, input bit barriers);
+    logic [ 3:0] slot;
+    logic [63:0] addr;
+    slot = 4'(size == 0 ? $urandom_range(15) : $urandom_range(unsigned'(size - 1)));
+    if ($urandom_range(99) < miss_percent) begin
+      addr = wide_random();
+    end else begin
+      base[slot] = base[slot] + step[slot];
+      addr = base[slot];
+    end
+    return item(addr, slot, barriers && $urandom_range(99) < 3 ? int'($urandom_range(2, 1)) : 0, 0);
+  endfunction
+
+  // A barrier run comes about once in eighteen entries, close to the rate of
+  // periodic syncs at the shortest period of 16 packets, every item counted.
+  task automatic rate_traffic(input int groups, input int size, input int miss_percent,
+                              input bit barriers);
+    for (int g = 0; g < groups; g++) begin
+      entry_t group[$];
+      group = {};
+      if (barriers && g > 0 && $urandom_range(99) < 2) begin
+        group.push_back(count_only(int'($urandom_range(2, 1))));
+      end else begin
+        for (int k = 0; k < 4; k++) group.push_back(rate_item(size, miss_percent, barriers));
+        if (barriers && $urandom_range(99) < 8) group[3].bar_after = int'($urandom_range(2, 1));
+      end
+      push_group(group);
+    end
+  endtask
+
+  task automatic watch_begin(input int va_bits, input int size);
+    configure(va_bits, size);
+    idle_watch = 1;
+    idle_outstanding = 0;
+    idle_wait = 0;
+    idle_wait_max = 0;
+    idle_fails = 0;
+  endtask
+
+  task automatic rate_begin(input int va_bits, input int size);
+    watch_begin(va_bits, size);
+    drain_prompt = 1;
+    rate_t0 = -1;
+    rate_last_take = -1;
+    rate_taken = 0;
+    rate_take_next = 0;
+    rate_out_next = 0;
+    rate_take_late = -1000;
+    rate_out_late = -1000;
+    rate_fails = 0;
+    plan_start();
+    rate_on = 1;
+  endtask
+
+  task automatic rate_end(input string name);
+    int span;
+    rate_on = 0;
+    rate_plan = 0;
+    idle_watch = 0;
+    drain_prompt = 0;
+    span = rate_last_take - rate_t0 + 1;
+    if (rate_t0 < 0 || rate_take_next != plan_sets.size() || rate_out_next != plan_sets.size() ||
+        rate_taken != plan_entries) begin
+      $display("FAIL rate %s: %0d of %0d entries taken, %0d and %0d of %0d read sets done", name,
+               rate_taken, plan_entries, rate_take_next, rate_out_next, plan_sets.size());
+      errors++;
+    end
+    if (span > plan_cycles + RATE_SLACK) begin
+      $display("FAIL rate %s: %0d entries took %0d cycles, bound %0d", name, plan_entries, span,
+               plan_cycles + RATE_SLACK);
+      errors++;
+    end
+    $display(
+        "rate %s: %0d entries in %0d read sets taken in %0d cycles (%0.2f a cycle) against %0d, latest take %0d and output %0d cycles past due, idle after %0d",
+        name, plan_entries, plan_sets.size(), span, real'(plan_entries) / real'(span), plan_cycles,
+        rate_take_late, rate_out_late, idle_wait_max);
+  endtask
+
+  // Every run starts idle and ends with the barrier of wait_idle.
+  task automatic rate_case(input string name, input int va_bits, input int size,
+                           input int miss_percent, input bit barriers);
+    int unsigned errors_at_start;
+    errors_at_start = errors;
+    rate_begin(va_bits, size);
+    rate_traffic(500, size, miss_percent, barriers);
+    wait_idle();
+    rate_end(name);
+    if (errors != errors_at_start)
+      $display("FAIL case %s: %0d errors", name, errors - errors_at_start);
+    rate_runs++;
+  endtask
+
+  // The back end takes nothing until the output queue and then the data
+  // queue have filled, then takes slowly, stops again and finally takes
+  // everything at once.
+  task automatic hold_phase(input int cycles, input int percent, input bit prompt);
+    drain_prompt  = prompt;
+    drain_percent = percent;
+    repeat (cycles) @(negedge clk_core);
+  endtask
+
+  task automatic hold_release_case();
+    int unsigned errors_at_start;
+    int quiet;
+    int hold_out;
+    int hold_credits;
+    errors_at_start = errors;
+    watch_begin(57, 16);
+    drain_percent = 0;
+    fork
+      rate_traffic(120, 16, 40, 1);
+      begin
+        repeat (60) @(negedge clk_core);
+        quiet = 0;
+        repeat (20) begin
+          @(negedge clk_core);
+          if (dq_take == 0 && dp_push == 0) quiet++;
+        end
+        // The unit sends only while four output credits are free and reads
+        // only while fewer than six read sets are in flight, so by now it has
+        // stopped on both ports with the data queue full.
+        hold_out = queued;
+        hold_credits = credits;
+        if (queued < DP_DEPTH - 3 || quiet != 20 || credits >= 4) begin
+          $display("FAIL hold: %0d outputs out, %0d quiet cycles of 20, %0d queue credits free",
+                   queued, quiet, credits);
+          errors++;
+        end
+        hold_phase(30, 100, 0);
+        hold_phase(40, 0, 0);
+        hold_phase(5, 0, 1);
+      end
+    join
+    wait_idle();
+    idle_watch = 0;
+    drain_prompt = 0;
+    drain_percent = 100;
+    $display("hold_release: %0d outputs out and %0d queue credits free in the hold, idle after %0d",
+             hold_out, hold_credits, idle_wait_max);
+    if (errors != errors_at_start)
+      $display("FAIL case hold_release: %0d errors", errors - errors_at_start);
+    hold_runs++;
+  endtask
+
   initial begin
     int seed;
     static int va_list[4] = '{39, 48, 57, 64};
@@ -568,6 +886,13 @@ module tb_sbt_enc_data;
     cycle = 0;
     idle_push_cycle = -1;
     latency_checked = 0;
+    dp_take = '0;
+    drain_prompt = 0;
+    rate_plan = 0;
+    rate_on = 0;
+    idle_watch = 0;
+    rate_runs = 0;
+    hold_runs = 0;
     for (int i = 0; i < 16; i++) begin
       base[i] = wide_random();
       step[i] = 64'(8 * $urandom_range(8, 1));
@@ -624,8 +949,17 @@ module tb_sbt_enc_data;
     first_group_case();
     restart_case();
 
+    // Rate at the ports and a held back end
+    rate_case("rate_t0", 48, 0, 100, 0);
+    rate_case("rate_t16_hits", 64, 16, 10, 0);
+    rate_case("rate_t16_misses", 39, 16, 100, 0);
+    rate_case("rate_t8_barriers", 57, 8, 30, 1);
+    rate_case("rate_t4_barriers", 48, 4, 50, 1);
+    rate_case("rate_t0_barriers", 39, 0, 100, 1);
+    hold_release_case();
+
     if (errors == 0 && checked > 1000 && hits > 100 && tokens > 50 && dmaps > 0 && dpmaps > 0 &&
-        latency_checked > 0)
+        latency_checked > 0 && rate_runs == 6 && hold_runs == 1)
       $display(
           "PASS sbt_enc_data seed %0d: %0d entries, %0d hits, %0d misses, %0d tokens, %0d DMAP, %0d DPMAP, %0d resets",
           seed,

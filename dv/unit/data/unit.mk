@@ -11,7 +11,7 @@ UNIT_DATA_SRC := dv/unit/data/tb_sbt_enc_data.sv dv/sva/sbt_data_sva.sv rtl/lib/
 
 $(UNIT_DATA_DIR)/tb_sbt_enc_data: $(UNIT_DATA_SRC) rtl/include/sbt_defs.vh rtl/include/sbt_de_defs.vh
 	mkdir -p $(UNIT_DATA_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_enc_data \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wall -j $(JOBS) $(UNIT_CACHE_FLAGS) -Irtl/include --top-module tb_sbt_enc_data \
 	  -Mdir $(UNIT_DATA_DIR) -o tb_sbt_enc_data $(UNIT_DATA_SRC) > $(UNIT_DATA_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_DATA_DIR)/build.log; exit 1; }
 
