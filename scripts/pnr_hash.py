@@ -59,22 +59,44 @@ def inside(path, folder):
 
 
 # FILES THE CONFIG READS
-# Makefiles, scripts and file lists named by the config's own variables,
-# and every file in its include folders. Verilog sources are left to the
-# hierarchy below, and anything in the build folder is a product.
+# Makefiles, scripts and file lists named by the config's own variables.
+# Verilog sources and the files they include are left to the hierarchy
+# below, and anything in the build folder is a product.
 def config_files(variables, work):
     files = set()
-    for name, words in variables.items():
+    for words in variables.values():
         for word in words:
             path = os.path.normpath(os.path.join(ROOT, word))
             if not inside(path, ROOT) or inside(path, work):
                 continue
-            if os.path.isfile(path) and not path.endswith((".v", ".sv")):
+            if os.path.isfile(path) and not path.endswith((".v", ".sv", ".vh", ".svh")):
                 files.add(path)
-            elif os.path.isdir(path) and name == "VERILOG_INCLUDE_DIRS":
-                for folder, _, names in os.walk(path):
-                    files.update(os.path.join(folder, each) for each in names)
     return files
+
+
+# INCLUDED FILES
+# Every file that a source of the hierarchy includes, and every file those
+# include, found in the config's include folders. An include that no
+# folder holds fails the hash, so a file the unit reads is never left out.
+INCLUDE_LINE = re.compile(r'^\s*`include\s+"([^"]+)"', re.MULTILINE)
+
+
+def included_files(sources, variables):
+    folders = [os.path.normpath(os.path.join(ROOT, folder))
+               for folder in variables.get("VERILOG_INCLUDE_DIRS", [])]
+    found, pending = set(), list(sources)
+    while pending:
+        with open(pending.pop(), errors="replace") as handle:
+            names = INCLUDE_LINE.findall(handle.read())
+        for name in names:
+            paths = [os.path.join(folder, name) for folder in folders
+                     if os.path.isfile(os.path.join(folder, name))]
+            if not paths:
+                raise HashError(f"no include folder holds {name}")
+            if paths[0] not in found:
+                found.add(paths[0])
+                pending.append(paths[0])
+    return found
 
 
 # RTL OF THE HIERARCHY
@@ -121,7 +143,8 @@ def unit_inputs(unit, work, seen=()):
         raise HashError(f"unknown unit {unit}")
     config, arguments = UNITS[unit]
     variables = config_variables(config, arguments, work)
-    files = config_files(variables, work) | hierarchy_files(variables)
+    sources = hierarchy_files(variables)
+    files = config_files(variables, work) | sources | included_files(sources, variables)
     lines = [f"{file_digest(path)}  {os.path.relpath(path, ROOT)}" for path in sorted(files)]
     for block in variables.get("BLOCKS", []):
         block_config = os.path.join(os.path.dirname(config), block, "config.mk")
