@@ -51,17 +51,9 @@ module sbt_dq (
   wire [BANK_SEL_W-1:0] sbt_dq_rd_bank;
   wire [DATA_W-1:0] sbt_dq_turn_one;
   wire [DATA_W-1:0] sbt_dq_turn_two;
-  wire [SBT_DQ_BANKS-1:0] sbt_dq_present;  // bank buffer holds an entry
+  wire [SBT_DQ_BANKS-1:0] sbt_dq_present;  // bank head register holds an entry
   wire [SBT_DQ_BANKS*SBT_DE_W-1:0] sbt_dq_bank_head;
   wire [SBT_DQ_BANKS-1:0] sbt_dq_bank_busy;
-
-  // Bank buffer slot after this one
-  function [SBT_DQ_FIFO_CNT_W-1:0] next_slot;
-    input [SBT_DQ_FIFO_CNT_W-1:0] slot;
-    begin
-      next_slot = slot == SBT_DQ_FIFO_DEPTH - 1 ? {SBT_DQ_FIFO_CNT_W{1'b0}} : slot + 1'b1;
-    end
-  endfunction
 
   // WRITE REGISTER
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -119,9 +111,10 @@ module sbt_dq (
       sbt_dq_turn_one;
 
   // BANKS
-  // Each bank reads ahead into its own three-entry buffer. A read is issued
-  // from registered counts only, so the take never reaches a macro pin, and
-  // three entries cover the read in flight at one take a cycle.
+  // The read register of each bank's macros holds the bank's head, so a
+  // pop issues the next read at once. A row is read no earlier than two
+  // cycles after its write, which keeps the latency that the back end's
+  // idle margin counts on.
   assign sbt_dq_rd_bank = sbt_dq_rd_ptr[BANK_SEL_W-1:0];
 
   genvar bank;
@@ -140,23 +133,19 @@ module sbt_dq (
       wire [STORE_W-1:0] rd_word;
       /* verilator lint_on UNUSEDSIGNAL */
       reg [SBT_DQ_ROW_CNT_W-1:0] wr_row;
-      reg [SBT_DQ_ROW_CNT_W-1:0] rd_row;
-      reg in_flight;
-      reg [SBT_DQ_FIFO_CNT_W-1:0] fill;
-      reg [SBT_DQ_FIFO_CNT_W-1:0] slot_wr;  // slot that the read in flight lands in
-      reg [SBT_DQ_FIFO_CNT_W-1:0] slot_rd;  // slot of the bank's head
-      reg [SBT_DE_W-1:0] slot[0:SBT_DQ_FIFO_DEPTH-1];
+      reg [SBT_DQ_ROW_CNT_W-1:0] wr_row_seen;  // rows written at least two edges ago
+      reg [SBT_DQ_ROW_CNT_W-1:0] rd_row;  // next row to read
+      reg head_valid;
 
       assign wr_offset = BANK - sbt_dq_wr_bank;
       assign rd_offset = BANK - sbt_dq_rd_bank;
       assign write = {1'b0, wr_offset} < sbt_dq_push_q;
-      assign issue = wr_row != rd_row &&
-          {1'b0, fill} + {{SBT_DQ_FIFO_CNT_W{1'b0}}, in_flight} < SBT_DQ_FIFO_DEPTH;
       assign pop = {1'b0, rd_offset} < take;
+      assign issue = wr_row_seen != rd_row && (!head_valid || pop);
       assign wr_word = {{(STORE_W - SBT_DE_W) {1'b0}}, sbt_dq_turn_two[bank*SBT_DE_W+:SBT_DE_W]};
-      assign sbt_dq_present[bank] = fill != {SBT_DQ_FIFO_CNT_W{1'b0}};
-      assign sbt_dq_bank_head[bank*SBT_DE_W+:SBT_DE_W] = slot[slot_rd];
-      assign sbt_dq_bank_busy[bank] = in_flight || fill != {SBT_DQ_FIFO_CNT_W{1'b0}};
+      assign sbt_dq_present[bank] = head_valid;
+      assign sbt_dq_bank_head[bank*SBT_DE_W+:SBT_DE_W] = rd_word[SBT_DE_W-1:0];
+      assign sbt_dq_bank_busy[bank] = head_valid;
 
       for (word = 0; word < SBT_DE_WORDS; word = word + 1) begin : g_word
         sbt_ram_rf u_ram (
@@ -170,40 +159,26 @@ module sbt_dq (
         );
       end
 
-      // Buffer as a ring, so no entry moves once it has landed
       always @(posedge clk_core or negedge rst_core_n) begin
         if (!rst_core_n) begin
           wr_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
+          wr_row_seen <= {SBT_DQ_ROW_CNT_W{1'b0}};
           rd_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
-          in_flight <= 1'b0;
-          fill <= {SBT_DQ_FIFO_CNT_W{1'b0}};
-          slot_wr <= {SBT_DQ_FIFO_CNT_W{1'b0}};
-          slot_rd <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          head_valid <= 1'b0;
         end else if (clear) begin
           wr_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
+          wr_row_seen <= {SBT_DQ_ROW_CNT_W{1'b0}};
           rd_row <= {SBT_DQ_ROW_CNT_W{1'b0}};
-          in_flight <= 1'b0;
-          fill <= {SBT_DQ_FIFO_CNT_W{1'b0}};
-          slot_wr <= {SBT_DQ_FIFO_CNT_W{1'b0}};
-          slot_rd <= {SBT_DQ_FIFO_CNT_W{1'b0}};
+          head_valid <= 1'b0;
         end else begin
           wr_row <= wr_row + {{(SBT_DQ_ROW_CNT_W - 1) {1'b0}}, write};
+          wr_row_seen <= wr_row;
           rd_row <= rd_row + {{(SBT_DQ_ROW_CNT_W - 1) {1'b0}}, issue};
-          in_flight <= issue;
-          fill <= fill + {{(SBT_DQ_FIFO_CNT_W - 1) {1'b0}}, in_flight} -
-              {{(SBT_DQ_FIFO_CNT_W - 1) {1'b0}}, pop};
-          if (in_flight) begin
-            slot_wr <= next_slot(slot_wr);
+          if (issue) begin
+            head_valid <= 1'b1;
+          end else if (pop) begin
+            head_valid <= 1'b0;
           end
-          if (pop) begin
-            slot_rd <= next_slot(slot_rd);
-          end
-        end
-      end
-
-      always @(posedge clk_core) begin
-        if (in_flight) begin
-          slot[slot_wr] <= rd_word[SBT_DE_W-1:0];
         end
       end
     end
@@ -212,15 +187,19 @@ module sbt_dq (
   // HEAD WINDOW
   always @(*) begin : p_window
     integer position;
-    reg [BANK_SEL_W-1:0] source;
+    integer source;
+    reg [BANK_SEL_W-1:0] start;
     reg open;
     head_count = {SBT_DQ_PUSH_W{1'b0}};
     head_data = {DATA_W{1'b0}};
     open = 1'b1;
     for (position = 0; position < SBT_DQ_BANKS; position = position + 1) begin
-      source = sbt_dq_rd_bank + position[BANK_SEL_W-1:0];
-      head_data[position*SBT_DE_W+:SBT_DE_W] = sbt_dq_bank_head[source*SBT_DE_W+:SBT_DE_W];
-      open = open && sbt_dq_present[source];
+      start = sbt_dq_rd_bank + position[BANK_SEL_W-1:0];
+      for (source = 0; source < SBT_DQ_BANKS; source = source + 1) begin
+        head_data[position*SBT_DE_W+:SBT_DE_W] = head_data[position*SBT_DE_W+:SBT_DE_W] |
+            ({SBT_DE_W{start == source[BANK_SEL_W-1:0]}} & sbt_dq_bank_head[source*SBT_DE_W+:SBT_DE_W]);
+      end
+      open = open && sbt_dq_present[start];
       if (open) begin
         head_count = head_count + 1'b1;
       end

@@ -1,8 +1,6 @@
 // Constants of the data unit.
 
 // DATA QUEUE
-localparam SBT_DQ_FIFO_DEPTH = 3;  // per-bank read buffer, covers one read in flight
-localparam SBT_DQ_FIFO_CNT_W = 2;
 localparam SBT_DQ_ROW_CNT_W = 5;  // bank row count with its wrap bit
 
 // COMPRESSOR PIPELINE
