@@ -24,6 +24,10 @@ connect -set u_gate.u_dq.g_bank[2].g_word[0].u_ram.rd_data u_gold.u_dq.g_bank[2]
 connect -set u_gate.u_dq.g_bank[2].g_word[1].u_ram.rd_data u_gold.u_dq.g_bank[2].g_word[1].u_ram.rd_data
 connect -set u_gate.u_dq.g_bank[3].g_word[0].u_ram.rd_data u_gold.u_dq.g_bank[3].g_word[0].u_ram.rd_data
 connect -set u_gate.u_dq.g_bank[3].g_word[1].u_ram.rd_data u_gold.u_dq.g_bank[3].g_word[1].u_ram.rd_data
+connect -set u_gate.u_dcmp.g_payload[0].u_ram.rd_data u_gold.u_dcmp.g_payload[0].u_ram.rd_data
+connect -set u_gate.u_dcmp.g_payload[1].u_ram.rd_data u_gold.u_dcmp.g_payload[1].u_ram.rd_data
+connect -set u_gate.u_dcmp.g_payload[2].u_ram.rd_data u_gold.u_dcmp.g_payload[2].u_ram.rd_data
+connect -set u_gate.u_dcmp.g_payload[3].u_ram.rd_data u_gold.u_dcmp.g_payload[3].u_ram.rd_data
 select -assert-none t:fakeregfile_64x64
 
 # The compressor's tables and read-set buffer become flops, which halves

@@ -119,7 +119,7 @@ module sbt_enc_data_m104_miter (
   wire same_compressor = `DC(sbt_dc_valid_s1) && `DC(sbt_dc_item_s1) && `DC(sbt_dc_live_q) &&
       `DC(sbt_dc_prev_q) && `DC(sbt_dc_valid_s2) && `DC(sbt_dc_valid_s3) && `DC(sbt_dc_valid_s4) &&
       same_strides && `DC(sbt_dc_buf_wr_q) && `DC(sbt_dc_buf_rd_q) && `DC(sbt_dc_buf_fill_q) &&
-      `DC(sbt_dc_groups_q) && `DC(sbt_dc_phase_q) && `DC(sbt_dc_tokens_q) && `DC(sbt_dc_done_q) &&
+      `DC(sbt_dc_groups_q) && `DC(sbt_dc_pay_wr_q) && `DC(sbt_dc_pay_rd_q) && `DC(sbt_dc_phase_q) && `DC(sbt_dc_tokens_q) && `DC(sbt_dc_done_q) &&
       `DC(sbt_dc_map_q) && `DC(sbt_dc_map_count_q) && `DC(sbt_dc_credit_q) && `DC(dp_push);
 
   // FLOPS WITHOUT A RESET
@@ -134,49 +134,45 @@ module sbt_enc_data_m104_miter (
     same_buffer = 1'b1;
     for (index = 0; index < SBT_DC_GROUPS; index = index + 1) begin
       same_buffer = same_buffer && `DC(sbt_dc_buf_item[index]) && `DC(sbt_dc_buf_hit[index]) &&
-          `DC(sbt_dc_buf_less[index]) && `DC(sbt_dc_buf_payload[index]) &&
-          `DC(sbt_dc_buf_before[index]) && `DC(sbt_dc_buf_after[index]);
+          `DC(sbt_dc_buf_less[index]) && `DC(sbt_dc_buf_before[index]) && `DC(sbt_dc_buf_after[index]);
     end
   end
 
   wire same_stages = `DQ(sbt_dq_push_data_q) && `DC(sbt_dc_before_s1) && `DC(sbt_dc_after_s1) &&
       `DC(sbt_dc_index_s1) && `DC(sbt_dc_addr_s1) && `DC(sbt_dc_item_s2) && `DC(sbt_dc_before_s2) &&
       `DC(sbt_dc_after_s2) && `DC(sbt_dc_addr_s2) && `DC(sbt_dc_ref_s2) && `DC(sbt_dc_hold_s2) &&
-      `DC(sbt_dc_sel_s2) && `DC(sbt_dc_index_s2) && `DC(sbt_dc_item_s3) && `DC(sbt_dc_before_s3) &&
+      `DC(sbt_dc_fwd_s2) && `DC(sbt_dc_index_s2) && `DC(sbt_dc_item_s3) && `DC(sbt_dc_before_s3) &&
       `DC(sbt_dc_after_s3) && `DC(sbt_dc_low_s3) && `DC(sbt_dc_carry_s3) && `DC(sbt_dc_high_sum_s3) &&
-      `DC(sbt_dc_hold_s3) && `DC(sbt_dc_sel_s3) && `DC(sbt_dc_index_s3) && `DC(sbt_dc_item_s4) &&
+      `DC(sbt_dc_hold_s3) && `DC(sbt_dc_fwd_s3) && `DC(sbt_dc_index_s3) && `DC(sbt_dc_item_s4) &&
       `DC(sbt_dc_before_s4) && `DC(sbt_dc_after_s4) && `DC(sbt_dc_delta_s4) && `DC(sbt_dc_hold_s4) &&
-      `DC(sbt_dc_sel_s4) && `DC(sbt_dc_index_s4) && `DC(dp_data);
+      `DC(sbt_dc_fwd_s4) && `DC(sbt_dc_index_s4) && `DC(dp_data);
 
-  // Bank state, read buffers and macro pins
+  // Bank state and macro pins
   // The script removes the macros and gives both copies the same read data,
   // which holds because every macro pin matches. The read check fails if
   // the script did not take.
   wire [SBT_DQ_BANKS-1:0] same_bank;
-  wire [SBT_DQ_BANKS-1:0] same_slots;
   wire [SBT_DQ_BANKS-1:0] bank_empty;
   wire [SBT_DQ_BANKS-1:0] same_read;
-  wire [SBT_DQ_BANKS-1:0] slots_in_range;
   wire [SBT_DQ_BANKS*SBT_DE_WORDS-1:0] same_pins;
+  wire [SBT_DQ_BANKS-1:0] same_payload_pins;
 
   genvar bank;
   genvar word;
   generate
     for (bank = 0; bank < SBT_DQ_BANKS; bank = bank + 1) begin : g_bank
-      assign same_bank[bank] = `DQ(g_bank[bank].wr_row) && `DQ(g_bank[bank].rd_row) &&
-          `DQ(g_bank[bank].in_flight) && `DQ(g_bank[bank].fill) && `DQ(g_bank[bank].slot_wr) &&
-          `DQ(g_bank[bank].slot_rd);
-      assign same_slots[bank] = `DQ(g_bank[bank].slot[0]) && `DQ(g_bank[bank].slot[1]) &&
-          `DQ(g_bank[bank].slot[2]);
-      assign same_read[bank] = `DQ(g_bank[bank].rd_word);
-      assign slots_in_range[bank] = u_gold.u_dq.g_bank[bank].slot_wr < SBT_DQ_FIFO_DEPTH &&
-          u_gold.u_dq.g_bank[bank].slot_rd < SBT_DQ_FIFO_DEPTH;
+      assign same_bank[bank] = `DQ(g_bank[bank].wr_row) && `DQ(g_bank[bank].wr_row_seen) &&
+          `DQ(g_bank[bank].rd_row) && `DQ(g_bank[bank].head_valid);
+      assign same_read[bank] = `DQ(g_bank[bank].rd_word) &&
+          `DC(g_payload[bank].u_ram.rd_data);
       assign bank_empty[bank] = u_gold.u_dq.g_bank[bank].wr_row == {SBT_DQ_ROW_CNT_W{1'b0}} &&
+          u_gold.u_dq.g_bank[bank].wr_row_seen == {SBT_DQ_ROW_CNT_W{1'b0}} &&
           u_gold.u_dq.g_bank[bank].rd_row == {SBT_DQ_ROW_CNT_W{1'b0}} &&
-          !u_gold.u_dq.g_bank[bank].in_flight &&
-          u_gold.u_dq.g_bank[bank].fill == {SBT_DQ_FIFO_CNT_W{1'b0}} &&
-          u_gold.u_dq.g_bank[bank].slot_wr == {SBT_DQ_FIFO_CNT_W{1'b0}} &&
-          u_gold.u_dq.g_bank[bank].slot_rd == {SBT_DQ_FIFO_CNT_W{1'b0}};
+          !u_gold.u_dq.g_bank[bank].head_valid;
+      assign same_payload_pins[bank] = `DC(g_payload[bank].u_ram.wr_enable) &&
+          `DC(g_payload[bank].u_ram.sbt_ram_wr_addr) &&
+          `DC(g_payload[bank].u_ram.sbt_ram_wr_data) && `DC(g_payload[bank].u_ram.rd_enable) &&
+          `DC(g_payload[bank].u_ram.rd_addr);
       for (word = 0; word < SBT_DE_WORDS; word = word + 1) begin : g_word
         assign same_pins[bank*SBT_DE_WORDS+word] = `DQ(g_bank[bank].g_word[word].u_ram.wr_enable) &&
             `DQ(g_bank[bank].g_word[word].u_ram.sbt_ram_wr_addr) &&
@@ -191,19 +187,17 @@ module sbt_enc_data_m104_miter (
   // Flops without a reset start alike in both copies.
   always @(*) begin
     if (step_zero) begin
-      assume (same_stages && same_tables && same_buffer && same_slots == {SBT_DQ_BANKS{1'b1}});
+      assume (same_stages && same_tables && same_buffer);
     end
   end
 
   // RING POINTERS
-  // The read-set buffer and the bank buffers are not a power of two deep.
-  // A pointer past the last slot would read an undefined entry, which the
-  // two copies could see differently, so gold's pointers are proved to
-  // stay in range.
+  // The read-set buffer is not a power of two deep. A pointer past the
+  // last slot would read an undefined entry, which the two copies could
+  // see differently, so gold's pointers are proved to stay in range.
   always @(*) begin
     assert (u_gold.u_dcmp.sbt_dc_buf_wr_q < SBT_DC_GROUPS);
     assert (u_gold.u_dcmp.sbt_dc_buf_rd_q < SBT_DC_GROUPS);
-    assert (slots_in_range == {SBT_DQ_BANKS{1'b1}});
   end
 
   // PROPERTIES
@@ -216,10 +210,11 @@ module sbt_enc_data_m104_miter (
     assert (gate_dp_data == gold_dp_data);
     assert (gate_data_idle == gold_data_idle);
     assert (same_pins == {(SBT_DQ_BANKS * SBT_DE_WORDS) {1'b1}});
+    assert (same_payload_pins == {SBT_DQ_BANKS{1'b1}});
     assert (same_read == {SBT_DQ_BANKS{1'b1}});
 
     assert (same_unit && same_queue && same_compressor);
-    assert (same_bank == {SBT_DQ_BANKS{1'b1}} && same_slots == {SBT_DQ_BANKS{1'b1}});
+    assert (same_bank == {SBT_DQ_BANKS{1'b1}});
     assert (same_stages && same_tables && same_buffer);
     if (core_released) assert (`BOTH(sbt_ed_clear_q));
 
@@ -239,6 +234,8 @@ module sbt_enc_data_m104_miter (
       assert (u_gold.u_dcmp.sbt_dc_buf_rd_q == {SBT_DC_GROUP_PTR_W{1'b0}});
       assert (u_gold.u_dcmp.sbt_dc_buf_fill_q == {SBT_DC_GROUP_CNT_W{1'b0}});
       assert (u_gold.u_dcmp.sbt_dc_groups_q == {SBT_DC_GROUP_CNT_W{1'b0}});
+      assert (u_gold.u_dcmp.sbt_dc_pay_wr_q == {SBT_DC_PAY_PTR_W{1'b0}});
+      assert (u_gold.u_dcmp.sbt_dc_pay_rd_q == {SBT_DC_PAY_PTR_W{1'b0}});
       assert (u_gold.u_dcmp.sbt_dc_phase_q == SBT_DC_PHASE_BEFORE);
       assert (u_gold.u_dcmp.sbt_dc_tokens_q == 3'd0);
       assert (u_gold.u_dcmp.sbt_dc_done_q == {SBT_DQ_BANKS{1'b0}});

@@ -24,7 +24,7 @@ module sbt_dcmp (
   localparam LANES = SBT_DQ_BANKS;
   localparam HEAD_W = LANES * SBT_DE_W;
   localparam OUT_W = SBT_DP_LANES * SBT_DP_W;
-  localparam SEL_W = 3;  // stride source, bit 2 set for an earlier lane of the read
+  localparam ROW_W = 6;  // register-file address
   localparam [SBT_DP_W-1:0] TOKEN_ENTRY = {1'b1, {SBT_DP_TOKEN{1'b0}}};
 
   input wire clk_core;
@@ -42,17 +42,6 @@ module sbt_dcmp (
   output wire idle;
 
   `include "sbt_canonical.vh"
-
-  // One lane of four, as a 4:1 mux
-  function [SBT_ADDR_W-1:0] pick_lane;
-    input [LANES*SBT_ADDR_W-1:0] lanes;
-    input [1:0] which;
-    begin
-      pick_lane = which[1] ?
-          (which[0] ? lanes[3*SBT_ADDR_W+:SBT_ADDR_W] : lanes[2*SBT_ADDR_W+:SBT_ADDR_W]) :
-          (which[0] ? lanes[SBT_ADDR_W+:SBT_ADDR_W] : lanes[0+:SBT_ADDR_W]);
-    end
-  endfunction
 
   // Read-set buffer slot after this one
   function [SBT_DC_GROUP_PTR_W-1:0] next_slot;
@@ -121,7 +110,7 @@ module sbt_dcmp (
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s1;
   reg [LANES*SBT_ADDR_W-1:0] sbt_dc_ref_s1;
   reg [LANES-1:0] sbt_dc_hold_s1;  // the entry was valid before the item
-  reg [LANES*SEL_W-1:0] sbt_dc_sel_s1;
+  reg [LANES*LANES-1:0] sbt_dc_fwd_s1;  // earlier lane of the read with the same index, one-hot
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -151,56 +140,87 @@ module sbt_dcmp (
   reg [SBT_ADDR_W-1:0] sbt_dc_prev_q;
   reg [SBT_DT_ENTRIES-1:0] sbt_dc_live_next;
   reg [SBT_DT_ENTRIES-1:0] sbt_dc_write;
-  reg [2*SBT_DT_ENTRIES-1:0] sbt_dc_write_lane;
+  reg [SBT_DT_ENTRIES*LANES-1:0] sbt_dc_write_pick;  // last lane that names each entry
+  reg [SBT_DT_ENTRIES*SBT_ADDR_W-1:0] sbt_dc_last_next;
   reg [SBT_ADDR_W-1:0] sbt_dc_prev_next;
-  reg [SBT_ADDR_W-1:0] sbt_dc_prev_lane;
   reg sbt_dc_found;
   reg [SBT_DT_IDX_W-1:0] sbt_dc_slot;
+  reg [LANES-1:0] sbt_dc_prior;  // latest earlier item of the read
+  reg [LANES-1:0] sbt_dc_lane_pick;
+  reg [SBT_DT_ENTRIES-1:0] sbt_dc_table_pick;
+  reg sbt_dc_prev_pick;
+  reg [SBT_ADDR_W-1:0] sbt_dc_ref;
+  reg [LANES-1:0] sbt_dc_names;
+  reg sbt_dc_named;
+  reg [LANES-1:0] sbt_dc_newest;  // latest item of the read
 
   // Reference of each item
   // An earlier item of the read with the same index wins over the table,
-  // and the table is read only when no barrier opens the read.
+  // and the table is read only when no barrier opens the read. Each source
+  // has its own select, at most one of them set, so every reference bit is
+  // one AND-OR.
   always @(*) begin
-    sbt_dc_prev_lane = sbt_dc_before_s1 != 3'd0 ? {SBT_ADDR_W{1'b0}} : sbt_dc_prev_q;
     for (k = 0; k < LANES; k = k + 1) begin
       sbt_dc_slot = sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W];
       sbt_dc_found = 1'b0;
+      sbt_dc_prior = {LANES{1'b0}};
       sbt_dc_hold_s1[k] = sbt_dc_table_on && sbt_dc_before_s1 == 3'd0 && sbt_dc_live_q[sbt_dc_slot];
-      sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_last_q[sbt_dc_slot];
-      sbt_dc_sel_s1[k*SEL_W+:SEL_W] = 3'd0;
+      sbt_dc_fwd_s1[k*LANES+:LANES] = {LANES{1'b0}};
       for (j = 0; j < k; j = j + 1) begin
         if (sbt_dc_item_s1[j] && sbt_dc_index_s1[j*SBT_DT_IDX_W+:SBT_DT_IDX_W] == sbt_dc_slot) begin
           sbt_dc_found = 1'b1;
-          sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_addr_s1[j*SBT_ADDR_W+:SBT_ADDR_W];
-          sbt_dc_sel_s1[k*SEL_W+:SEL_W] = {1'b1, j[1:0]};
+          sbt_dc_fwd_s1[k*LANES+:LANES] = {LANES{1'b0}};
+          sbt_dc_fwd_s1[k*LANES+j] = 1'b1;
+        end
+        if (sbt_dc_item_s1[j]) begin
+          sbt_dc_prior = {LANES{1'b0}};
+          sbt_dc_prior[j] = 1'b1;
         end
       end
       if (sbt_dc_found && sbt_dc_table_on) begin
         sbt_dc_hold_s1[k] = 1'b1;
       end
-      if (!sbt_dc_hold_s1[k]) begin
-        sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_prev_lane;
+
+      // Source selects
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        sbt_dc_table_pick[i] = sbt_dc_hold_s1[k] && !sbt_dc_found &&
+            sbt_dc_slot == i[SBT_DT_IDX_W-1:0];
       end
-      if (sbt_dc_item_s1[k]) begin
-        sbt_dc_prev_lane = sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W];
+      sbt_dc_lane_pick = sbt_dc_hold_s1[k] ? sbt_dc_fwd_s1[k*LANES+:LANES] : sbt_dc_prior;
+      sbt_dc_prev_pick = !sbt_dc_hold_s1[k] && sbt_dc_prior == {LANES{1'b0}} &&
+          sbt_dc_before_s1 == 3'd0;
+
+      sbt_dc_ref = {SBT_ADDR_W{sbt_dc_prev_pick}} & sbt_dc_prev_q;
+      for (j = 0; j < LANES; j = j + 1) begin
+        sbt_dc_ref = sbt_dc_ref |
+            ({SBT_ADDR_W{sbt_dc_lane_pick[j]}} & sbt_dc_addr_s1[j*SBT_ADDR_W+:SBT_ADDR_W]);
       end
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        sbt_dc_ref = sbt_dc_ref | ({SBT_ADDR_W{sbt_dc_table_pick[i]}} & sbt_dc_last_q[i]);
+      end
+      sbt_dc_ref_s1[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_ref;
     end
   end
 
   // Table update
-  // Each entry takes the address of the last lane that names it, through
-  // one 4:1 select instead of a chain of four.
+  // Each entry takes the address of the last lane that names it.
   always @(*) begin
     sbt_dc_live_next = sbt_dc_before_s1 != 3'd0 ? {SBT_DT_ENTRIES{1'b0}} : sbt_dc_live_q;
     for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
-      sbt_dc_write[i] = 1'b0;
-      sbt_dc_write_lane[2*i+:2] = 2'd0;
       for (k = 0; k < LANES; k = k + 1) begin
-        if (sbt_dc_table_on && sbt_dc_item_s1[k] &&
-            sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]) begin
-          sbt_dc_write[i] = 1'b1;
-          sbt_dc_write_lane[2*i+:2] = k[1:0];
-        end
+        sbt_dc_names[k] = sbt_dc_table_on && sbt_dc_item_s1[k] &&
+            sbt_dc_index_s1[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0];
+      end
+      sbt_dc_named = 1'b0;
+      for (k = LANES - 1; k >= 0; k = k - 1) begin
+        sbt_dc_write_pick[i*LANES+k] = sbt_dc_names[k] && !sbt_dc_named;
+        sbt_dc_named = sbt_dc_named || sbt_dc_names[k];
+      end
+      sbt_dc_write[i] = sbt_dc_named;
+      sbt_dc_last_next[i*SBT_ADDR_W+:SBT_ADDR_W] = {SBT_ADDR_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        sbt_dc_last_next[i*SBT_ADDR_W+:SBT_ADDR_W] = sbt_dc_last_next[i*SBT_ADDR_W+:SBT_ADDR_W] |
+            ({SBT_ADDR_W{sbt_dc_write_pick[i*LANES+k]}} & sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W]);
       end
       if (sbt_dc_write[i]) begin
         sbt_dc_live_next[i] = 1'b1;
@@ -209,7 +229,24 @@ module sbt_dcmp (
     if (sbt_dc_after_s1 != 3'd0) begin
       sbt_dc_live_next = {SBT_DT_ENTRIES{1'b0}};
     end
-    sbt_dc_prev_next = sbt_dc_after_s1 != 3'd0 ? {SBT_ADDR_W{1'b0}} : sbt_dc_prev_lane;
+
+    // Previous item after the read
+    sbt_dc_newest = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (sbt_dc_item_s1[k]) begin
+        sbt_dc_newest = {LANES{1'b0}};
+        sbt_dc_newest[k] = 1'b1;
+      end
+    end
+    sbt_dc_prev_next = {SBT_ADDR_W{sbt_dc_newest == {LANES{1'b0}} && sbt_dc_before_s1 == 3'd0}} &
+        sbt_dc_prev_q;
+    for (k = 0; k < LANES; k = k + 1) begin
+      sbt_dc_prev_next = sbt_dc_prev_next |
+          ({SBT_ADDR_W{sbt_dc_newest[k]}} & sbt_dc_addr_s1[k*SBT_ADDR_W+:SBT_ADDR_W]);
+    end
+    if (sbt_dc_after_s1 != 3'd0) begin
+      sbt_dc_prev_next = {SBT_ADDR_W{1'b0}};
+    end
   end
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -228,7 +265,7 @@ module sbt_dcmp (
   always @(posedge clk_core) begin
     for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
       if (sbt_dc_valid_s1 && sbt_dc_write[i]) begin
-        sbt_dc_last_q[i] <= pick_lane(sbt_dc_addr_s1, sbt_dc_write_lane[2*i+:2]);
+        sbt_dc_last_q[i] <= sbt_dc_last_next[i*SBT_ADDR_W+:SBT_ADDR_W];
       end
     end
   end
@@ -241,7 +278,7 @@ module sbt_dcmp (
   reg [LANES*SBT_ADDR_W-1:0] sbt_dc_addr_s2;
   reg [LANES*SBT_ADDR_W-1:0] sbt_dc_ref_s2;
   reg [LANES-1:0] sbt_dc_hold_s2;
-  reg [LANES*SEL_W-1:0] sbt_dc_sel_s2;
+  reg [LANES*LANES-1:0] sbt_dc_fwd_s2;
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s2;
 
   // STAGE 3, HIGH HALF
@@ -255,7 +292,7 @@ module sbt_dcmp (
   reg [LANES-1:0] sbt_dc_carry_s3;
   reg [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_sum_s3;
   reg [LANES-1:0] sbt_dc_hold_s3;
-  reg [LANES*SEL_W-1:0] sbt_dc_sel_s3;
+  reg [LANES*LANES-1:0] sbt_dc_fwd_s3;
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s3;
 
   // STAGE 4, HIT AND TRIM
@@ -265,12 +302,13 @@ module sbt_dcmp (
   reg [SBT_DE_BAR_W-1:0] sbt_dc_after_s4;
   reg [LANES*SBT_ADDR_W-1:0] sbt_dc_delta_s4;
   reg [LANES-1:0] sbt_dc_hold_s4;
-  reg [LANES*SEL_W-1:0] sbt_dc_sel_s4;
+  reg [LANES*LANES-1:0] sbt_dc_fwd_s4;
   reg [LANES*SBT_DT_IDX_W-1:0] sbt_dc_index_s4;
 
   wire [LANES*(SBT_DC_HALF_W+1)-1:0] sbt_dc_low_s2;
   wire [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_sum_s2;
   wire [LANES*SBT_DC_HALF_W-1:0] sbt_dc_high_s3;
+  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_delta_s3;
 
   genvar lane;
   generate
@@ -310,14 +348,14 @@ module sbt_dcmp (
     sbt_dc_addr_s2 <= sbt_dc_addr_s1;
     sbt_dc_ref_s2 <= sbt_dc_ref_s1;
     sbt_dc_hold_s2 <= sbt_dc_hold_s1;
-    sbt_dc_sel_s2 <= sbt_dc_sel_s1;
+    sbt_dc_fwd_s2 <= sbt_dc_fwd_s1;
     sbt_dc_index_s2 <= sbt_dc_index_s1;
 
     sbt_dc_item_s3 <= sbt_dc_item_s2;
     sbt_dc_before_s3 <= sbt_dc_before_s2;
     sbt_dc_after_s3 <= sbt_dc_after_s2;
     sbt_dc_hold_s3 <= sbt_dc_hold_s2;
-    sbt_dc_sel_s3 <= sbt_dc_sel_s2;
+    sbt_dc_fwd_s3 <= sbt_dc_fwd_s2;
     sbt_dc_index_s3 <= sbt_dc_index_s2;
     sbt_dc_high_sum_s3 <= sbt_dc_high_sum_s2;
     for (k = 0; k < LANES; k = k + 1) begin
@@ -330,15 +368,19 @@ module sbt_dcmp (
     sbt_dc_before_s4 <= sbt_dc_before_s3;
     sbt_dc_after_s4 <= sbt_dc_after_s3;
     sbt_dc_hold_s4 <= sbt_dc_hold_s3;
-    sbt_dc_sel_s4 <= sbt_dc_sel_s3;
+    sbt_dc_fwd_s4 <= sbt_dc_fwd_s3;
     sbt_dc_index_s4 <= sbt_dc_index_s3;
+    sbt_dc_delta_s4 <= sbt_dc_delta_s3;
+  end
+
+  always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
-      sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_ADDR_W] <= sbt_canonical(
-          {
-            sbt_dc_high_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W],
-            sbt_dc_low_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W]
-          },
-          cfg_va_code
+      sbt_dc_delta_s3[k*SBT_ADDR_W+:SBT_ADDR_W] = sbt_canonical(
+        {
+          sbt_dc_high_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W],
+          sbt_dc_low_s3[k*SBT_DC_HALF_W+:SBT_DC_HALF_W]
+        },
+        cfg_va_code
       );
     end
   end
@@ -352,9 +394,11 @@ module sbt_dcmp (
   reg [SBT_DT_STRIDE_W-1:0] sbt_dc_ref_stride_s4;
   reg [LANES-1:0] sbt_dc_hit_s4;
   reg [SBT_ADDR_W-SBT_DC_STRIDE_HIGH-1:0] sbt_dc_upper_s4;
-  reg [SEL_W-1:0] sbt_dc_sel_lane;
+  reg [LANES-1:0] sbt_dc_fwd_lane;
   reg [SBT_DT_ENTRIES-1:0] sbt_dc_stride_write;
-  reg [2*SBT_DT_ENTRIES-1:0] sbt_dc_stride_lane;
+  reg [SBT_DT_ENTRIES*LANES-1:0] sbt_dc_stride_pick;
+  reg [SBT_DT_ENTRIES*SBT_DT_STRIDE_W-1:0] sbt_dc_stride_next;
+  reg [LANES-1:0] sbt_dc_stride_names;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
@@ -365,10 +409,18 @@ module sbt_dcmp (
           sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_DT_STRIDE_W] : {SBT_DT_STRIDE_W{1'b0}};
     end
     for (k = 0; k < LANES; k = k + 1) begin
-      sbt_dc_sel_lane = sbt_dc_sel_s4[k*SEL_W+:SEL_W];
-      sbt_dc_ref_stride_s4 = sbt_dc_sel_lane[2] ?
-          sbt_dc_new_stride_s4[sbt_dc_sel_lane[1:0]*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] :
-          sbt_dc_stride_q[sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W]];
+      sbt_dc_fwd_lane = sbt_dc_fwd_s4[k*LANES+:LANES];
+      sbt_dc_ref_stride_s4 = {SBT_DT_STRIDE_W{1'b0}};
+      for (j = 0; j < LANES; j = j + 1) begin
+        sbt_dc_ref_stride_s4 = sbt_dc_ref_stride_s4 | ({SBT_DT_STRIDE_W{sbt_dc_fwd_lane[j]}} &
+            sbt_dc_new_stride_s4[j*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W]);
+      end
+      for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
+        sbt_dc_ref_stride_s4 = sbt_dc_ref_stride_s4 | ({SBT_DT_STRIDE_W{
+            sbt_dc_fwd_lane == {LANES{1'b0}} &&
+            sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]
+        }} & sbt_dc_stride_q[i]);
+      end
       sbt_dc_hit_s4[k] = sbt_dc_table_on && sbt_dc_hold_s4[k] && sbt_dc_fits_s4[k] &&
           sbt_dc_delta_s4[k*SBT_ADDR_W+:SBT_DT_STRIDE_W] == sbt_dc_ref_stride_s4;
     end
@@ -377,14 +429,21 @@ module sbt_dcmp (
   // Stride write, one lane per entry as at s1
   always @(*) begin
     for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
-      sbt_dc_stride_write[i] = 1'b0;
-      sbt_dc_stride_lane[2*i+:2] = 2'd0;
       for (k = 0; k < LANES; k = k + 1) begin
-        if (sbt_dc_valid_s4 && sbt_dc_table_on && sbt_dc_item_s4[k] &&
-            sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0]) begin
-          sbt_dc_stride_write[i] = 1'b1;
-          sbt_dc_stride_lane[2*i+:2] = k[1:0];
-        end
+        sbt_dc_stride_names[k] = sbt_dc_valid_s4 && sbt_dc_table_on && sbt_dc_item_s4[k] &&
+            sbt_dc_index_s4[k*SBT_DT_IDX_W+:SBT_DT_IDX_W] == i[SBT_DT_IDX_W-1:0];
+      end
+      sbt_dc_stride_write[i] = 1'b0;
+      for (k = LANES - 1; k >= 0; k = k - 1) begin
+        sbt_dc_stride_pick[i*LANES+k] = sbt_dc_stride_names[k] && !sbt_dc_stride_write[i];
+        sbt_dc_stride_write[i] = sbt_dc_stride_write[i] || sbt_dc_stride_names[k];
+      end
+      sbt_dc_stride_next[i*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] = {SBT_DT_STRIDE_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        sbt_dc_stride_next[i*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] =
+            sbt_dc_stride_next[i*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W] |
+            ({SBT_DT_STRIDE_W{sbt_dc_stride_pick[i*LANES+k]}} &
+             sbt_dc_new_stride_s4[k*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W]);
       end
     end
   end
@@ -397,7 +456,7 @@ module sbt_dcmp (
     end else begin
       for (i = 0; i < SBT_DT_ENTRIES; i = i + 1) begin
         if (sbt_dc_stride_write[i]) begin
-          sbt_dc_stride_q[i] <= sbt_dc_new_stride_s4[sbt_dc_stride_lane[2*i+:2]*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W];
+          sbt_dc_stride_q[i] <= sbt_dc_stride_next[i*SBT_DT_STRIDE_W+:SBT_DT_STRIDE_W];
         end
       end
     end
@@ -406,7 +465,6 @@ module sbt_dcmp (
   // Trim to whole bytes
   wire [LANES*SBT_DC_LEN_W-1:0] sbt_dc_length_s4;
   reg  [           LANES*3-1:0] sbt_dc_less_s4;  // length less one, as the header holds it
-  reg  [  LANES*SBT_ADDR_W-1:0] sbt_dc_payload_s4;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_trim
@@ -420,31 +478,26 @@ module sbt_dcmp (
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       sbt_dc_less_s4[k*3+:3] = sbt_dc_length_s4[k*SBT_DC_LEN_W+:3] - 1'b1;
-      for (j = 0; j < SBT_ADDR_W / 8; j = j + 1) begin
-        sbt_dc_payload_s4[k*SBT_ADDR_W+j*8+:8] =
-            j < sbt_dc_length_s4[k*SBT_DC_LEN_W+:SBT_DC_LEN_W] ?
-            sbt_dc_delta_s4[k*SBT_ADDR_W+j*8+:8] : 8'h00;
-      end
     end
   end
 
   // READ SET BUFFER
   // Six sets cover the six cycles that a set holds its credit at one read
-  // a cycle, so the depth is not a power of two.
+  // a cycle, so the depth is not a power of two. The payloads are kept
+  // apart in register files.
   reg [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_buf_wr_q;
   reg [SBT_DC_GROUP_PTR_W-1:0] sbt_dc_buf_rd_q;
   reg [SBT_DC_GROUP_CNT_W-1:0] sbt_dc_buf_fill_q;
   reg [LANES-1:0] sbt_dc_buf_item[0:SBT_DC_GROUPS-1];
   reg [LANES-1:0] sbt_dc_buf_hit[0:SBT_DC_GROUPS-1];
   reg [LANES*3-1:0] sbt_dc_buf_less[0:SBT_DC_GROUPS-1];
-  reg [LANES*SBT_ADDR_W-1:0] sbt_dc_buf_payload[0:SBT_DC_GROUPS-1];
   reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_before[0:SBT_DC_GROUPS-1];
   reg [SBT_DE_BAR_W-1:0] sbt_dc_buf_after[0:SBT_DC_GROUPS-1];
   wire sbt_dc_head_valid = sbt_dc_buf_fill_q != {SBT_DC_GROUP_CNT_W{1'b0}};
   wire [LANES-1:0] sbt_dc_head_item = sbt_dc_buf_item[sbt_dc_buf_rd_q];
   wire [LANES-1:0] sbt_dc_head_hit = sbt_dc_buf_hit[sbt_dc_buf_rd_q];
   wire [LANES*3-1:0] sbt_dc_head_less = sbt_dc_buf_less[sbt_dc_buf_rd_q];
-  wire [LANES*SBT_ADDR_W-1:0] sbt_dc_head_payload = sbt_dc_buf_payload[sbt_dc_buf_rd_q];
+  wire [LANES*SBT_ADDR_W-1:0] sbt_dc_head_payload;
   wire [SBT_DE_BAR_W-1:0] sbt_dc_head_before = sbt_dc_buf_before[sbt_dc_buf_rd_q];
   wire [SBT_DE_BAR_W-1:0] sbt_dc_head_after = sbt_dc_buf_after[sbt_dc_buf_rd_q];
   reg sbt_dc_pop;
@@ -454,7 +507,6 @@ module sbt_dcmp (
       sbt_dc_buf_item[sbt_dc_buf_wr_q] <= sbt_dc_item_s4;
       sbt_dc_buf_hit[sbt_dc_buf_wr_q] <= sbt_dc_hit_s4;
       sbt_dc_buf_less[sbt_dc_buf_wr_q] <= sbt_dc_less_s4;
-      sbt_dc_buf_payload[sbt_dc_buf_wr_q] <= sbt_dc_payload_s4;
       sbt_dc_buf_before[sbt_dc_buf_wr_q] <= sbt_dc_before_s4;
       sbt_dc_buf_after[sbt_dc_buf_wr_q] <= sbt_dc_after_s4;
     end
@@ -487,6 +539,44 @@ module sbt_dcmp (
       sbt_dc_groups_q <= sbt_dc_groups_q +
           {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, take != {SBT_DQ_PUSH_W{1'b0}}} -
           {{(SBT_DC_GROUP_CNT_W - 1) {1'b0}}, sbt_dc_pop};
+    end
+  end
+
+  // Payloads
+  // Each lane's deltas go into a register file from s3, a cycle ahead of
+  // the rest of the set, and its read register holds the head set's. The
+  // next set is read in the cycle that pops the head, or as soon as it is
+  // written into an empty buffer, so it reaches the read register exactly
+  // when it becomes the head. A row is never read at the edge that writes
+  // it.
+  reg [SBT_DC_PAY_PTR_W-1:0] sbt_dc_pay_wr_q;
+  reg [SBT_DC_PAY_PTR_W-1:0] sbt_dc_pay_rd_q;
+  wire sbt_dc_pay_read = sbt_dc_pay_wr_q != sbt_dc_pay_rd_q && (!sbt_dc_head_valid || sbt_dc_pop);
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_payload
+      sbt_ram_rf u_ram (
+          .clk      (clk_core),
+          .wr_enable(sbt_dc_valid_s3),
+          .wr_addr  ({{(ROW_W - SBT_DC_PAY_PTR_W) {1'b0}}, sbt_dc_pay_wr_q}),
+          .wr_data  (sbt_dc_delta_s3[lane*SBT_ADDR_W+:SBT_ADDR_W]),
+          .rd_enable(sbt_dc_pay_read),
+          .rd_addr  ({{(ROW_W - SBT_DC_PAY_PTR_W) {1'b0}}, sbt_dc_pay_rd_q}),
+          .rd_data  (sbt_dc_head_payload[lane*SBT_ADDR_W+:SBT_ADDR_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sbt_dc_pay_wr_q <= {SBT_DC_PAY_PTR_W{1'b0}};
+      sbt_dc_pay_rd_q <= {SBT_DC_PAY_PTR_W{1'b0}};
+    end else if (clear) begin
+      sbt_dc_pay_wr_q <= {SBT_DC_PAY_PTR_W{1'b0}};
+      sbt_dc_pay_rd_q <= {SBT_DC_PAY_PTR_W{1'b0}};
+    end else begin
+      sbt_dc_pay_wr_q <= sbt_dc_pay_wr_q + {{(SBT_DC_PAY_PTR_W - 1) {1'b0}}, sbt_dc_valid_s3};
+      sbt_dc_pay_rd_q <= sbt_dc_pay_rd_q + {{(SBT_DC_PAY_PTR_W - 1) {1'b0}}, sbt_dc_pay_read};
     end
   end
 
@@ -525,8 +615,10 @@ module sbt_dcmp (
   reg sbt_dc_map_full;
   reg [SBT_DP_LANES-1:0] sbt_dc_lane_addr;
   reg [SBT_DP_LANES-1:0] sbt_dc_lane_map;
-  reg [SBT_DP_LANES*2-1:0] sbt_dc_lane_item;
-  reg [1:0] sbt_dc_pick;
+  reg [SBT_DP_LANES*LANES-1:0] sbt_dc_lane_item;  // item of each output lane, one-hot
+  reg [LANES-1:0] sbt_dc_pick;
+  reg [2:0] sbt_dc_pick_less;
+  reg [SBT_ADDR_W-1:0] sbt_dc_pick_delta;
 
   // Entry builders
   function [SBT_DP_W-1:0] dmap_entry;
@@ -558,12 +650,15 @@ module sbt_dcmp (
     end
   endfunction
 
+  // The delta is kept whole, so the bytes past its length are cleared here.
   function [SBT_DP_W-1:0] daddr_entry;
     input [2:0] less;
-    input [SBT_ADDR_W-1:0] payload;
+    input [SBT_ADDR_W-1:0] delta;
     begin
       daddr_entry = {SBT_DP_W{1'b0}};
-      daddr_entry[SBT_DP_DATA+:72] = {payload, less, 1'b0, SBT_PKT_DADDR};
+      daddr_entry[SBT_DP_DATA+:72] = {
+        delta & ~({SBT_ADDR_W{1'b1}} << {{1'b0, less} + 4'd1, 3'b000}), less, 1'b0, SBT_PKT_DADDR
+      };
       daddr_entry[SBT_DP_LEN+:4] = {1'b0, less} + 4'd2;
     end
   endfunction
@@ -593,12 +688,12 @@ module sbt_dcmp (
 
     for (j = 0; j < SBT_DP_LANES; j = j + 1) begin
       sbt_dc_lane_addr[j] = 1'b0;
-      sbt_dc_lane_map[j] = 1'b0;
-      sbt_dc_lane_item[j*2+:2] = 2'd0;
+      sbt_dc_lane_map[j]  = 1'b0;
       for (k = 0; k < LANES; k = k + 1) begin
-        if (sbt_dc_send[k] && sbt_dc_miss[k] && sbt_dc_upto[k*3+:3] == j[2:0] + 3'd1) begin
+        sbt_dc_lane_item[j*LANES+k] = sbt_dc_send[k] && sbt_dc_miss[k] &&
+            sbt_dc_upto[k*3+:3] == j[2:0] + 3'd1;
+        if (sbt_dc_lane_item[j*LANES+k]) begin
           sbt_dc_lane_addr[j] = 1'b1;
-          sbt_dc_lane_item[j*2+:2] = k[1:0];
         end
         if (sbt_dc_send[k] && sbt_dc_fill[k] && sbt_dc_ahead[k*3+:3] == j[2:0]) begin
           sbt_dc_lane_map[j] = 1'b1;
@@ -620,7 +715,9 @@ module sbt_dcmp (
     sbt_dc_partial = sbt_dc_map_count_q != 5'd0;
     sbt_dc_left = sbt_dc_run - sbt_dc_tokens_q;
     sbt_dc_total = {1'b0, sbt_dc_left} + {3'd0, sbt_dc_partial};
-    sbt_dc_pick = 2'd0;
+    sbt_dc_pick = {LANES{1'b0}};
+    sbt_dc_pick_less = 3'd0;
+    sbt_dc_pick_delta = {SBT_ADDR_W{1'b0}};
 
     if (sbt_dc_head_valid && sbt_dc_credit_q >= SBT_DP_LANES) begin
       if (sbt_dc_phase_q != SBT_DC_PHASE_ITEMS && sbt_dc_run != 3'd0) begin
@@ -653,10 +750,16 @@ module sbt_dcmp (
 
         // Items in order while their entries fit
         for (j = 0; j < SBT_DP_LANES; j = j + 1) begin
-          sbt_dc_pick = sbt_dc_lane_item[j*2+:2];
+          sbt_dc_pick = sbt_dc_lane_item[j*LANES+:LANES];
+          sbt_dc_pick_less = 3'd0;
+          sbt_dc_pick_delta = {SBT_ADDR_W{1'b0}};
+          for (k = 0; k < LANES; k = k + 1) begin
+            sbt_dc_pick_less = sbt_dc_pick_less | ({3{sbt_dc_pick[k]}} & sbt_dc_head_less[k*3+:3]);
+            sbt_dc_pick_delta = sbt_dc_pick_delta |
+                ({SBT_ADDR_W{sbt_dc_pick[k]}} & sbt_dc_head_payload[k*SBT_ADDR_W+:SBT_ADDR_W]);
+          end
           if (sbt_dc_lane_addr[j]) begin
-            sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = daddr_entry(
-                sbt_dc_head_less[sbt_dc_pick*3+:3], pick_lane(sbt_dc_head_payload, sbt_dc_pick));
+            sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = daddr_entry(sbt_dc_pick_less, sbt_dc_pick_delta);
           end else if (sbt_dc_lane_map[j]) begin
             sbt_dc_out[j*SBT_DP_W+:SBT_DP_W] = dmap_entry(sbt_dc_map_wide[SBT_DMAP_BITS-1:0]);
           end

@@ -7,6 +7,7 @@ localparam SBT_DQ_ROW_CNT_W = 5;  // bank row count with its wrap bit
 localparam [2:0] SBT_DC_GROUPS = 3'd6;  // read sets between the queue read and the packet stage
 localparam SBT_DC_GROUP_PTR_W = 3;
 localparam SBT_DC_GROUP_CNT_W = 3;
+localparam SBT_DC_PAY_PTR_W = 3;  // payload rows, more than the six sets
 localparam SBT_DC_HALF_W = 32;
 localparam SBT_DC_LEN_W = 4;
 localparam SBT_DC_STRIDE_HIGH = 15;  // a stride fits when bits 63:15 are one sign run

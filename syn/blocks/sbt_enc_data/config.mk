@@ -4,9 +4,10 @@ override SBT_UNIT := enc_data
 include $(dir $(lastword $(MAKEFILE_LIST)))../block_common.mk
 
 # FLOORPLAN OF THE DATA UNIT
-# The eight register files of the data queue block M1 to M4, and the
-# block routes only up to M5, so they stand in two rows along the top and
-# bottom edges as in the back end. The front end's pushes enter on the
+# The twelve register files, eight of the data queue and four of the
+# compressor's payloads, block M1 to M4, and the block routes only up to
+# M5, so they stand in two rows along the top and bottom edges as in the
+# back end. The front end's pushes enter on the
 # left, and the compressor's packets leave on the right edge between the
 # rows, towards the back end.
 export CORE_UTILIZATION = 30
