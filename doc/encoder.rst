@@ -726,7 +726,7 @@ The blocks share one floorplan setting (``syn/blocks/block_common.mk``):
 
 The back end and the data unit have floorplans of their own
 (``syn/blocks/sbt_enc_back/``, ``syn/blocks/sbt_enc_data/``) at 30%
-utilization. Their register files (sixteen in the back end, eight in the
+utilization. Their register files (sixteen in the back end, twelve in the
 data unit) block M1 to M4 and the blocks stop at M5, so no horizontal
 wire can cross a macro. The macros therefore stand in two rows of equal
 length along the top and bottom edges, pins to the left, from a quarter
@@ -968,11 +968,15 @@ to bank (write pointer + k) mod 4, so a group lands in one row of each
 bank. The push is registered before the macro write, as in the barrier
 queue.
 
-Each bank reads ahead into a ring of three entries in flops, so an entry
-never moves once it has landed. A read is issued from registered counts
-only, so the compressor's take reaches flops and never a macro pin. Three
-entries cover the read in flight at one take a cycle. The compressor sees a window of the four oldest entries, one from
-each bank, and takes 0 to 4 of them in order.
+The read register of each bank's macro pair holds the bank's head, so the
+queue keeps no copy of it in flops. A take that pops a bank issues the
+read of its next row in the same cycle, and a bank with no head reads as
+soon as a row is there. A row is read no earlier than two edges after its
+write, so an entry reaches the head three cycles after its write at the
+earliest, which the first-entry latency below counts on. The compressor's
+take therefore reaches the macros' read enables within the cycle. The
+compressor sees a window of the four oldest entries, one
+from each bank, and takes 0 to 4 of them in order.
 
 Compressor pipeline
 ~~~~~~~~~~~~~~~~~~~
@@ -983,18 +987,28 @@ after an entry whose AFTER is nonzero. It reads only while fewer than 6
 read sets are between stage 1 and the packet stage. A set returns its
 credit in the cycle the packet stage pops it. At one read a cycle a set
 holds its credit for six cycles, which is also the depth of the read-set
-buffer.
+buffer. The buffer keeps only the control fields of a set in flops (item,
+hit, length and barrier counts). The deltas go into four
+``fakeregfile_64x64`` macros, one a lane, written from s3 at a row pointer
+of their own. Their read registers hold the head set's deltas, and the
+next row is read in the cycle that pops the head, or as soon as it is
+written into an empty buffer, so a set's deltas reach the read registers
+exactly when the set becomes the head. A row is never read at the edge
+that writes it. The bytes past the trimmed length are cleared at the
+output lane.
 
 =====  ===========================================================================
 stage  work
 =====  ===========================================================================
-s0     window from the bank buffers, take count, read-set credit
+s0     window from the bank read registers, take count, read-set credit
 s1     reference address and stride source, valid bits, last addresses and
        the previous item updated in order
 s2     low 32 bits of A - R, high 32 bits without the low carry
-s3     low carry added to the high half, canonical from bit VA-1
+s3     low carry added to the high half, canonical from bit VA-1, deltas
+       written into the payload macros
 s4     stride fit, hit compare, strides written, sign-run trim
-s5     read-set buffer (6 sets), packet stage, then ``dp_push`` and ``dp_data``
+s5     read-set buffer (6 sets) and payload read registers, packet stage, then
+       ``dp_push`` and ``dp_data``
 =====  ===========================================================================
 
 Stage 1 registers only the fields that later stages read: the four
@@ -1006,10 +1020,12 @@ canonicalized.
 The valid bits and last addresses are updated at s1 as each read set
 passes, because they need no arithmetic. Every item therefore finds its
 reference address there, from an earlier item of the same read or from the
-table, and the only loop is the table write itself. An entry written by a
-read takes the address of the last lane that names it, through one 4:1
-select driven by a small priority decode, and the strides are written the
-same way at s4. A barrier that opens a read set hides the table from its
+table, and the only loop is the table write itself. Each source of a
+reference (a table entry, an earlier lane, the previous item) has its own
+select, at most one of them set, so each reference bit is one AND-OR
+rather than a mux tree. An entry written by a read takes the address of
+the last lane that names it, through a one-hot select from a small
+priority decode, and the strides are read and written the same way at s4. A barrier that opens a read set hides the table from its
 items, and one that closes a set clears the table behind it.
 
 The stride needs the delta, so it is compared and written at s4. An item
@@ -1034,14 +1050,14 @@ than four entries.
 
 The first output entry leaves on ``dp_push`` 10 cycles at the earliest
 after its entry is presented on ``dq_push``: 2 cycles to the macro write,
-2 to the bank buffer, then s0 to s5 and the output register (Back-end
+2 to the bank's read register, then s0 to s5 and the output register (Back-end
 idle below).
 
 Idle rule
 ~~~~~~~~~
 
 ``data_idle`` is registered. It falls the cycle after a cycle with a
-nonzero ``dq_push`` and stays low while the queue, its bank buffers, the
+nonzero ``dq_push`` and stays low while the queue, its bank heads, the
 pipeline or the read-set buffer holds anything, while the data map holds
 bits, and while any output credit is out. Note that the data map empties
 only at a barrier, so a hart's data unit is idle only after its last
