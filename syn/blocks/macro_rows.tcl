@@ -5,7 +5,7 @@
 # band between the rows stays free of macros, so the logic and every wire
 # to the right-hand outputs cross it on M2 and M4. The left part of the
 # top and bottom edges keeps room for input pins. The back end has
-# sixteen register files and the data unit eight.
+# sixteen register files and the data unit twelve.
 set halo 2.0
 set row_start $::env(SBT_MACRO_ROW_START)
 
