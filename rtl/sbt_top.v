@@ -149,6 +149,7 @@ module sbt_top #(
   wire [SBT_WORD_W*NUM_HARTS-1:0] fifo_wr_data;
   wire [NUM_HARTS-1:0] fifo_wr_entry;
   wire [NUM_HARTS-1:0] enc_idle;
+  wire [NUM_HARTS-1:0] enc_idle_front;
   wire [NUM_HARTS-1:0] back_idle;
   wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
 
@@ -193,6 +194,7 @@ module sbt_top #(
           .fifo_wr_data(fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
           .fifo_wr_entry(fifo_wr_entry[hart]),
           .enc_idle(enc_idle[hart]),
+          .enc_idle_front(enc_idle_front[hart]),
           .back_idle(back_idle[hart]),
           .ovf_count_gray(ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W])
       );
@@ -218,6 +220,7 @@ module sbt_top #(
       .fifo_wr_data   (fifo_wr_data),
       .fifo_wr_entry  (fifo_wr_entry),
       .enc_idle       (enc_idle),
+      .enc_idle_front (enc_idle_front),
       .back_idle      (back_idle),
       .ovf_count_gray (ovf_count_gray),
       .trigger        (trigger),

@@ -48,6 +48,7 @@ module tb_gls_encoder;
   wire [SBT_WORD_W-1:0] fifo_wr_data;
   wire fifo_wr_entry;
   wire enc_idle;
+  wire enc_idle_front;
   wire back_idle;
   wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
   reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;

@@ -360,6 +360,47 @@ module sbt_data_path_sva #(
 
 endmodule
 
+// SESSION CONFIGURATION
+// A hart can be enabled again while entries of its last session are still
+// queued. The register file holds the configuration from the enable until
+// the hart has drained, so the values sampled at the new enable must be
+// those the queued entries were written under.
+module sbt_session_config_sva #(
+    parameter int ConfigW = 1
+) (
+    input logic               clk_core,
+    input logic               rst_core_n,
+    input logic               enable_rise,
+    input logic               busy,
+    input logic [ConfigW-1:0] config_held
+);
+
+  a_config_kept :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) enable_rise && busy |=> $stable(
+      config_held
+  ));
+
+  c_enable_while_busy :
+  cover property (@(posedge clk_core) disable iff (!rst_core_n) enable_rise && busy);
+
+endmodule
+
+bind sbt_enc_back sbt_session_config_sva #(
+    .ConfigW(2 + SBT_MAP_CNT_W + 2 + SBT_HART_CFG_RAS_WIDTH + SBT_BE_DCFG_W)
+) u_session_config_sva (
+    .clk_core(clk_core),
+    .rst_core_n(rst_core_n),
+    .enable_rise(hart_enable && !u_backend.sbt_be_enable_q),
+    .busy(!(sbt_eb_evq_empty && sbt_eb_bq_empty && sbt_eb_be_idle) || me_push || bp_push != 0),
+    .config_held({
+      u_backend.sbt_be_va_code,
+      u_backend.sbt_be_bmap,
+      u_backend.sbt_be_jtc_code,
+      u_backend.sbt_be_ras,
+      u_backend.sbt_be_data_config
+    })
+);
+
 bind sbt_enc_back sbt_data_path_sva u_data_path_sva (
     .clk_core(clk_core),
     .rst_core_n(rst_core_n),

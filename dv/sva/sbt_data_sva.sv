@@ -116,3 +116,30 @@ bind sbt_enc_data sbt_data_sva u_data_sva (
     .dq_count(u_dq.sbt_dq_count),
     .dp_credit(u_dcmp.sbt_dc_credit_q)
 );
+
+// SESSION CONFIGURATION
+// The codes sampled at an enable that finds entries of the last session
+// still here must be those the entries were written under, which the
+// register file's hold until the hart has drained guarantees.
+module sbt_data_config_sva (
+    input logic       clk_core,
+    input logic       rst_core_n,
+    input logic       enable_rise,
+    input logic       busy,
+    input logic [3:0] config_held
+);
+
+  a_config_kept :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) enable_rise && busy |=> $stable(
+      config_held
+  ));
+
+endmodule
+
+bind sbt_enc_data sbt_data_config_sva u_data_config_sva (
+    .clk_core(clk_core),
+    .rst_core_n(rst_core_n),
+    .enable_rise(hart_enable && !sbt_ed_enable_q),
+    .busy(!data_idle || dq_push != 0),
+    .config_held({sbt_ed_va_code, sbt_ed_table_code})
+);

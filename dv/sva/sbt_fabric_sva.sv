@@ -12,6 +12,7 @@ module sbt_enc_fifo_sva #(
     input logic [     63:0] fifo_wr_data,
     input logic             fifo_wr_entry,
     input logic             enc_idle,
+    input logic             front_idle,
     input logic             back_idle,
     input logic [      7:0] fifo_free,
     input logic             wr_accept,
@@ -368,10 +369,11 @@ module sbt_enc_fifo_sva #(
       done_seen && !writer_restart && !writer_owes_restart |-> enc_idle);
 
   // ENABLE PROGRESS
-  // A new enable waits only for the encoder to stop, never for the funnel
-  // to read what the session before left in the FIFO. The count runs on
-  // fabric edges that find the hart enabled, both halves up, the encoder
-  // idle and the request still low. Some tests stop clk_core, which the
+  // A new enable waits only for the encoder's front end to stop, never for
+  // its queues to be encoded or for the funnel to read what the session
+  // before left in the FIFO. The count runs on fabric edges that find the
+  // hart enabled, both halves up, the front end idle and the request still
+  // low. Some tests stop clk_core, which the
   // proof's ratio monitor rules out, so a fabric edge that follows more than
   // CORE_GAP fabric edges without a core edge restarts the count.
   localparam int ENABLE_BOUND = 23;  // fabric cycles, the proved bound
@@ -394,7 +396,7 @@ module sbt_enc_fifo_sva #(
       enable_wait <= 0;
     end else begin
       core_gap <= core_moved ? 0 : core_gap + 1;
-      if (!fifo_enable || !wr_active || !rd_active || !enc_idle || en_req || core_stalled) begin
+      if (!fifo_enable || !wr_active || !rd_active || !front_idle || en_req || core_stalled) begin
         enable_wait <= 0;
       end else begin
         enable_wait <= enable_wait + 1;
@@ -805,6 +807,7 @@ bind sbt_enc_fifo sbt_enc_fifo_sva #(
     .fifo_wr_data (fifo_wr_data),
     .fifo_wr_entry(fifo_wr_entry),
     .enc_idle     (enc_idle),
+    .front_idle   (enc_idle_front),
     .back_idle    (back_idle),
     .fifo_free    (fifo_free),
     .wr_accept    (sbt_fifo_wr_accept),

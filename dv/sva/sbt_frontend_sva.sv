@@ -311,6 +311,7 @@ module sbt_frontend_sva #(
     input logic                  evq_take,
     input logic                  bq_take,
     input logic                  fe_idle,
+    input logic                  fe_idle_pipe,
     input logic [          31:0] ovf_count_gray,
     input logic                  sbt_ing_grp_s4,
     input logic                  sbt_ing_ovf_s4,
@@ -600,6 +601,10 @@ module sbt_frontend_sva #(
   a_idle_means_empty :
   assert property (fe_idle |-> me_count == 0 && bq_count == 0 &&
                    sbt_ing_credits == SBT_EVQ_DEPTH && sbt_ing_bq_credits == SBT_BQ_DEPTH);
+  a_idle_within_pipe :
+  assert property (fe_idle |-> fe_idle_pipe);
+  a_idle_pipe_nothing_out :
+  assert property (fe_idle_pipe |-> !me_push && bp_push == 0 && dq_push == 0 && !sbt_syn_hold_s7);
   // DATA ENTRIES
   a_dq_push_max :
   assert property (dq_push <= 3'd4);
@@ -722,6 +727,7 @@ bind sbt_frontend sbt_frontend_sva #(
     .evq_take             (evq_take),
     .bq_take              (bq_take),
     .fe_idle              (fe_idle),
+    .fe_idle_pipe         (fe_idle_pipe),
     .ovf_count_gray       (ovf_count_gray),
     .sbt_ing_grp_s4       (sbt_ing_grp_s4),
     .sbt_ing_ovf_s4       (sbt_ing_ovf_s4),

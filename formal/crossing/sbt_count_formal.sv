@@ -102,6 +102,7 @@ module sbt_count_formal (
       .fifo_wr_data  (64'd0),
       .fifo_wr_entry (1'b0),
       .enc_idle      (1'b1),
+      .enc_idle_front(1'b1),
       .ovf_count_gray(source_gray),
       .clk_fabric    (fabric_tick),
       .rst_fabric_n  (rst_fabric_n),

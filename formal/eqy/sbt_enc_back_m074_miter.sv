@@ -14,6 +14,7 @@ module sbt_enc_back_m074_miter (
     bp_push,
     bp_data,
     front_idle,
+    front_idle_pipe,
     ovf_count_gray,
     fifo_enable,
     frame_ready,
@@ -50,6 +51,7 @@ module sbt_enc_back_m074_miter (
   input wire [SBT_BQ_PUSH_W-1:0] bp_push;
   input wire [SBT_LANES*SBT_BP_W-1:0] bp_data;
   input wire front_idle;  // idle of the encoder front end
+  input wire front_idle_pipe;  // the same without its queued entries
   input wire [SBT_FAB_OVF_COUNT_W-1:0] ovf_count_gray;
   input wire fifo_enable;
   input wire frame_ready;
@@ -177,6 +179,7 @@ module sbt_enc_back_m074_miter (
       .fifo_wr_data  (gold_fifo_wr_data),
       .fifo_wr_entry (gold_fifo_wr_entry),
       .enc_idle      (front_idle && gold_back_idle),
+      .enc_idle_front(front_idle_pipe),
       .back_idle     (gold_back_idle),
       .ovf_count_gray(ovf_count_gray),
       .clk_fabric    (clk_fabric),
@@ -224,6 +227,7 @@ module sbt_enc_back_m074_miter (
       .fifo_wr_data  (gate_fifo_wr_data),
       .fifo_wr_entry (gate_fifo_wr_entry),
       .enc_idle      (front_idle && gate_back_idle),
+      .enc_idle_front(front_idle_pipe),
       .back_idle     (gate_back_idle),
       .ovf_count_gray(ovf_count_gray),
       .clk_fabric    (clk_fabric),

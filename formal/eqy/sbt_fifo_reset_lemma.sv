@@ -17,6 +17,7 @@ module sbt_fifo_reset_lemma (
     input wire        fifo_wr_entry_b,
     input wire        back_idle_b,
     input wire        enc_idle,
+    input wire        enc_idle_front,
     input wire [31:0] ovf_count_gray,
     input wire        fifo_enable,
     input wire        frame_ready
@@ -111,6 +112,7 @@ module sbt_fifo_reset_lemma (
       .fifo_wr_data  (fifo_wr_data_a),
       .fifo_wr_entry (fifo_wr_entry_a),
       .enc_idle      (enc_idle),
+      .enc_idle_front(enc_idle_front),
       .back_idle     (back_idle_a),
       .ovf_count_gray(ovf_count_gray),
       .clk_fabric    (clk_fabric),
@@ -134,6 +136,7 @@ module sbt_fifo_reset_lemma (
       .fifo_wr_data  (fifo_wr_data_b),
       .fifo_wr_entry (fifo_wr_entry_b),
       .enc_idle      (enc_idle),
+      .enc_idle_front(enc_idle_front),
       .back_idle     (back_idle_b),
       .ovf_count_gray(ovf_count_gray),
       .clk_fabric    (clk_fabric),

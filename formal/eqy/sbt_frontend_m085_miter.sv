@@ -90,6 +90,7 @@ module sbt_frontend_m085_miter (
   wire [SBT_DQ_PUSH_W-1:0] gold_dq_push;
   wire [SBT_MEM_LANES*SBT_DE_W-1:0] gold_dq_data;
   wire gold_fe_idle;
+  wire gold_fe_idle_pipe;
   wire [SBT_OVF_CNT_W-1:0] gold_ovf_count_gray;
   wire gold_bq_valid;
   wire gold_bq_empty;
@@ -144,6 +145,7 @@ module sbt_frontend_m085_miter (
       .dq_data        (gold_dq_data),
       .dq_take        (dq_take),
       .fe_idle        (gold_fe_idle),
+      .fe_idle_pipe   (gold_fe_idle_pipe),
       .ovf_count_gray (gold_ovf_count_gray)
   );
 
@@ -174,6 +176,7 @@ module sbt_frontend_m085_miter (
   wire [SBT_DQ_PUSH_W-1:0] gate_dq_push;
   wire [SBT_MEM_LANES*SBT_DE_W-1:0] gate_dq_data;
   wire gate_fe_idle;
+  wire gate_fe_idle_pipe;
   wire [SBT_OVF_CNT_W-1:0] gate_ovf_count_gray;
   wire gate_bq_valid;
   wire gate_bq_empty;
@@ -228,6 +231,7 @@ module sbt_frontend_m085_miter (
       .dq_data        (gate_dq_data),
       .dq_take        (dq_take),
       .fe_idle        (gate_fe_idle),
+      .fe_idle_pipe   (gate_fe_idle_pipe),
       .ovf_count_gray (gate_ovf_count_gray)
   );
 
@@ -375,6 +379,7 @@ module sbt_frontend_m085_miter (
     assert (gate_me_entry == gold_me_entry);
     assert (gate_bp_push == gold_bp_push);
     assert (gate_fe_idle == gold_fe_idle);
+    assert (gate_fe_idle_pipe == gold_fe_idle_pipe);
     assert (gate_ovf_count_gray == gold_ovf_count_gray);
     assert (gate_bq_valid == gold_bq_valid);
     assert (gate_bq_take == gold_bq_take);

@@ -87,6 +87,7 @@ module sbt_items_m116_m118_miter (
   wire [SBT_DQ_PUSH_W-1:0] gold_dq_push;
   wire [SBT_MEM_LANES*SBT_DE_W-1:0] gold_dq_data;
   wire gold_fe_idle;
+  wire gold_fe_idle_pipe;
   wire [SBT_OVF_CNT_W-1:0] gold_ovf_count_gray;
   wire gate_stall;
   wire gate_trigger;
@@ -97,6 +98,7 @@ module sbt_items_m116_m118_miter (
   wire [SBT_DQ_PUSH_W-1:0] gate_dq_push;
   wire [SBT_MEM_LANES*SBT_DE_W-1:0] gate_dq_data;
   wire gate_fe_idle;
+  wire gate_fe_idle_pipe;
   wire [SBT_OVF_CNT_W-1:0] gate_ovf_count_gray;
 
   sbt_frontend u_gold (
@@ -142,6 +144,7 @@ module sbt_items_m116_m118_miter (
       .dq_data        (gold_dq_data),
       .dq_take        (dq_take),
       .fe_idle        (gold_fe_idle),
+      .fe_idle_pipe   (gold_fe_idle_pipe),
       .ovf_count_gray (gold_ovf_count_gray)
   );
 
@@ -188,6 +191,7 @@ module sbt_items_m116_m118_miter (
       .dq_data        (gate_dq_data),
       .dq_take        (dq_take),
       .fe_idle        (gate_fe_idle),
+      .fe_idle_pipe   (gate_fe_idle_pipe),
       .ovf_count_gray (gate_ovf_count_gray)
   );
 
@@ -232,6 +236,7 @@ module sbt_items_m116_m118_miter (
     assert (gate_bp_data == gold_bp_data);
     assert (gate_dq_push == gold_dq_push);
     assert (gate_fe_idle == gold_fe_idle);
+    assert (gate_fe_idle_pipe == gold_fe_idle_pipe);
     assert (gate_ovf_count_gray == gold_ovf_count_gray);
   end
 

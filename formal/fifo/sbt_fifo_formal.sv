@@ -6,6 +6,7 @@ module sbt_fifo_formal (
     input wire env_produce,
     input wire env_write,
     input wire env_back_idle,
+    input wire env_front_idle,
     input wire env_take,
     input wire env_enable,
     input wire env_mark
@@ -33,6 +34,7 @@ module sbt_fifo_formal (
   wire [ 63:0] fifo_wr_data;
   wire         fifo_wr_entry;
   wire         enc_idle;
+  wire         enc_idle_front;
   wire         back_idle;
   wire         fifo_done;
   wire         frame_valid;
@@ -118,6 +120,7 @@ module sbt_fifo_formal (
       .fifo_wr_data  (fifo_wr_data),
       .fifo_wr_entry (fifo_wr_entry),
       .enc_idle      (enc_idle),
+      .enc_idle_front(enc_idle_front),
       .back_idle     (back_idle),
       .ovf_count_gray(32'd0),
       .clk_fabric    (clk_fabric),
@@ -166,7 +169,8 @@ module sbt_fifo_formal (
   // Frames are produced whole, as the encoder pads every stream to a frame.
   // The back end's idle is free, and a word is offered only while the FIFO's
   // copy of it reads busy, which the encoder keeps to by lowering it several
-  // cycles ahead of its first word.
+  // cycles ahead of its first word. The front end's idle is free as well,
+  // because the words it leaves queued are counted in the writer's idle.
   reg  [SEQ_W-1:0] env_seq;
   reg  [      2:0] env_pending;
   wire             env_open = (fifo_free != 8'd0) && !u_fifo.sbt_fifo_wr_back_idle;
@@ -176,6 +180,7 @@ module sbt_fifo_formal (
   assign fifo_wr_data  = {{PAD_W{1'b0}}, writer_tag, env_seq};
   assign fifo_wr_entry = env_seq[1] ^ env_seq[2];
   assign enc_idle      = (env_pending == 3'd0);
+  assign enc_idle_front = env_front_idle;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -355,10 +360,10 @@ module sbt_fifo_formal (
   end
 
   // ENABLE PROGRESS
-  // A new enable waits only for the encoder to stop, never for the funnel
-  // to read what the session before left in the FIFO. The count runs on
-  // fabric edges that find the hart enabled, both halves up, the encoder
-  // idle and the request still low. The bound is tight over the whole
+  // A new enable waits only for the encoder's front end to stop, never for
+  // the words the session before still owes or for the funnel to read what
+  // it left in the FIFO. The count runs on fabric edges that find the hart
+  // enabled, both halves up, the front end idle and the request still low. The bound is tight over the whole
   // ratio range, where 22 is refuted. From 1/2 to 2 the request needs at
   // most 19.
   localparam [4:0] ENABLE_BOUND = 5'd23;
@@ -368,7 +373,7 @@ module sbt_fifo_formal (
   reg        en_req_last = 1'b0;
 
   always @(posedge clk_fabric) begin
-    if (!env_enable || !wr_active || !rd_active || !enc_idle || en_req) begin
+    if (!env_enable || !wr_active || !rd_active || !enc_idle_front || en_req) begin
       enable_wait <= 5'd0;
     end else if (enable_wait != 5'd31) begin
       enable_wait <= enable_wait + 5'd1;
@@ -386,7 +391,8 @@ module sbt_fifo_formal (
   // REACHABILITY
   // A frame of the watched epoch is delivered, a reset of either domain
   // ends the epoch, and a frame of the next epoch is delivered. The request
-  // rises while the FIFO still holds words of the session before.
+  // rises while the FIFO still holds words of the session before, and while
+  // the writer still owes some.
   always @(*) begin
     cover (frame_take && low_tag == TAG_WATCHED);
     cover (frame_take && take_last && low_tag == TAG_WATCHED);
@@ -394,6 +400,7 @@ module sbt_fifo_formal (
     cover (frame_take && low_tag == TAG_LATER && watched_seen && later_by_fabric);
     cover (rst_fabric_n && done_seen && watched_seen);
     cover (wr_active && rd_active && en_req && !en_req_last && occupancy != 3'd0);
+    cover (wr_active && rd_active && en_req && !en_req_last && env_pending != 3'd0);
   end
 
 endmodule

@@ -37,6 +37,7 @@ module sbt_encoder (
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    enc_idle_front,
     back_idle,
     ovf_count_gray
 );
@@ -84,6 +85,7 @@ module sbt_encoder (
   output wire [SBT_WORD_W-1:0] fifo_wr_data;
   output wire fifo_wr_entry;
   output wire enc_idle;
+  output wire enc_idle_front;  // queued entries not counted
   output wire back_idle;
   output wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
 
@@ -95,6 +97,7 @@ module sbt_encoder (
   wire sbt_enc_evq_take;
   wire sbt_enc_bq_take;
   wire sbt_enc_fe_idle;
+  wire sbt_enc_fe_idle_pipe;
   wire sbt_enc_back_idle;
 
   // FRONT END TO DATA UNIT
@@ -151,6 +154,7 @@ module sbt_encoder (
       .dq_data(sbt_enc_dq_data),
       .dq_take(sbt_enc_dq_take),
       .fe_idle(sbt_enc_fe_idle),
+      .fe_idle_pipe(sbt_enc_fe_idle_pipe),
       .ovf_count_gray(ovf_count_gray)
   );
 
@@ -196,8 +200,10 @@ module sbt_encoder (
 
   // The front end counts every queue's credits, so it is idle only when
   // every entry it wrote has been read. The back end's idle already waits
-  // for the data unit.
-  assign enc_idle  = sbt_enc_fe_idle && sbt_enc_back_idle;
+  // for the data unit. A new session needs only the front end to have
+  // stopped, because its entries queue behind those of the session before.
+  assign enc_idle = sbt_enc_fe_idle && sbt_enc_back_idle;
+  assign enc_idle_front = sbt_enc_fe_idle_pipe;
   assign back_idle = sbt_enc_back_idle;
 
 endmodule

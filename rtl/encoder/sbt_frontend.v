@@ -43,6 +43,7 @@ module sbt_frontend (
     dq_data,
     dq_take,
     fe_idle,
+    fe_idle_pipe,
     ovf_count_gray
 );
 
@@ -106,6 +107,7 @@ module sbt_frontend (
   output reg [SBT_MEM_LANES*SBT_DE_W-1:0] dq_data;
   input wire [SBT_DQ_PUSH_W-1:0] dq_take;
   output reg fe_idle;
+  output reg fe_idle_pipe;  // queued entries not counted
   output wire [SBT_OVF_CNT_W-1:0] ovf_count_gray;
 
   // BOUNDARY
@@ -520,6 +522,18 @@ module sbt_frontend (
           sbt_ing_dq_credits == SBT_DQ_DEPTH[SBT_DQ_CREDIT_W-1:0] &&
           !sbt_syn_hold_s5 && !sbt_syn_hold_s6 && !sbt_syn_hold_s7 && !sbt_ing_busy &&
           sbt_bmp_empty && sbt_syn_jcount_zero;
+    end
+  end
+
+  // The enable handshake waits only for this one. Once the stop marker has
+  // left stage 8, the next session queues behind the entries of the last.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      fe_idle_pipe <= 1'b1;
+    end else begin
+      fe_idle_pipe <= !sbt_syn_hold_s5 && !sbt_syn_hold_s6 && !sbt_syn_hold_s7 && !sbt_ing_busy &&
+          sbt_bmp_empty && sbt_syn_jcount_zero && !me_push &&
+          bp_push == {SBT_BQ_PUSH_W{1'b0}} && dq_push == {SBT_DQ_PUSH_W{1'b0}};
     end
   end
 

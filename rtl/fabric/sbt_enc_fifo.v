@@ -10,6 +10,7 @@ module sbt_enc_fifo (
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    enc_idle_front,
     back_idle,
     ovf_count_gray,
     clk_fabric,
@@ -49,6 +50,7 @@ module sbt_enc_fifo (
   input wire [SBT_WORD_W-1:0] fifo_wr_data;
   input wire fifo_wr_entry;
   input wire enc_idle;
+  input wire enc_idle_front;  // queued entries not counted
   input wire back_idle;
   input wire [OVF_W-1:0] ovf_count_gray;
 
@@ -86,6 +88,7 @@ module sbt_enc_fifo (
   wire                       sbt_fifo_wr_store_odd;
   wire                       sbt_fifo_wr_accept;
   wire                       sbt_fifo_wr_stopped;
+  wire                       sbt_fifo_wr_idle;
   wire                       sbt_fifo_wr_drained;
   wire [          PTR_W-1:0] sbt_fifo_wr_rd_bin;
   wire [          PTR_W-1:0] sbt_fifo_rd_wr_bin;
@@ -244,15 +247,18 @@ module sbt_enc_fifo (
   end
 
   // The encoder has stopped once its enable is low, the settle count has
-  // run and it is idle, which it is only after its stop marker. It has
-  // drained once the fabric has also read every word of the FIFO.
-  assign sbt_fifo_wr_stopped = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle;
-  assign sbt_fifo_wr_drained = sbt_fifo_wr_stopped & (sbt_fifo_wr_ptr == sbt_fifo_wr_rd_ptr);
+  // run and its front end is idle, which it is only after its stop marker.
+  // It has drained once its queues and back end are idle too and the
+  // fabric has read every word of the FIFO.
+  assign sbt_fifo_wr_stopped = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle_front;
+  assign sbt_fifo_wr_idle = (sbt_fifo_wr_drain_count == SBT_FAB_DRAIN_SETTLE) & enc_idle;
+  assign sbt_fifo_wr_drained = sbt_fifo_wr_idle & (sbt_fifo_wr_ptr == sbt_fifo_wr_rd_ptr);
 
   // Two flags cross to the fabric side. The acknowledge paces the enable
   // handshake, and a new enable only waits for the encoder to stop, so
-  // words of the session before can still be in the FIFO when it starts
-  // again. The busy flag tells the fabric side that the hart has drained.
+  // entries of the session before can still be in its queues and words in
+  // the FIFO when it starts again. The busy flag tells the fabric side that
+  // the hart has drained.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       sbt_fifo_wr_busy <= 1'b0;
@@ -519,9 +525,9 @@ module sbt_enc_fifo (
   // ENABLE HANDSHAKE
   // The request changes only after the core has answered the last change,
   // so a short enable pulse is never lost and a restart waits for the
-  // encoder to stop after the session before it, but not for the fabric to
-  // read that session's words. It stays low while the core side is down, so
-  // a core that comes up unseen never catches a stale pulse.
+  // encoder to stop after the session before it, but not for that session's
+  // entries to be encoded or read. It stays low while the core side is
+  // down, so a core that comes up unseen never catches a stale pulse.
   sbt_sync_cell u_ack_sync (
       .clk  (clk_fabric),
       .rst_n(rst_fabric_n),

@@ -18,6 +18,7 @@ module sbt_fabric #(
     fifo_wr_data,
     fifo_wr_entry,
     enc_idle,
+    enc_idle_front,
     back_idle,
     ovf_count_gray,
     trigger,
@@ -89,6 +90,7 @@ module sbt_fabric #(
   input wire [SBT_WORD_W*NUM_HARTS-1:0] fifo_wr_data;
   input wire [NUM_HARTS-1:0] fifo_wr_entry;
   input wire [NUM_HARTS-1:0] enc_idle;
+  input wire [NUM_HARTS-1:0] enc_idle_front;
   input wire [NUM_HARTS-1:0] back_idle;
   input wire [SBT_FAB_OVF_COUNT_W*NUM_HARTS-1:0] ovf_count_gray;
   input wire [NUM_HARTS-1:0] trigger;
@@ -214,6 +216,7 @@ module sbt_fabric #(
           .fifo_wr_data  (fifo_wr_data[hart*SBT_WORD_W+:SBT_WORD_W]),
           .fifo_wr_entry (fifo_wr_entry[hart]),
           .enc_idle      (enc_idle[hart]),
+          .enc_idle_front(enc_idle_front[hart]),
           .back_idle     (back_idle[hart]),
           .ovf_count_gray(ovf_count_gray[hart*SBT_FAB_OVF_COUNT_W+:SBT_FAB_OVF_COUNT_W]),
           .clk_fabric    (clk_fabric),

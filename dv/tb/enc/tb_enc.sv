@@ -67,6 +67,7 @@ module tb_enc;
   logic [ 63:0] fifo_wr_data;
   logic         fifo_wr_entry;
   logic         enc_idle;
+  logic         enc_idle_front;
   logic         back_idle;
   logic [ 31:0] ovf_count_gray;
   logic         fifo_clear;

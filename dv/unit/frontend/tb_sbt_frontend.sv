@@ -74,6 +74,7 @@ module tb_sbt_frontend;
   wire [SBT_BQ_PUSH_W-1:0] bp_push;
   wire [Lanes*SBT_BP_W-1:0] bp_data;
   wire fe_idle;
+  wire fe_idle_pipe;
   wire [31:0] ovf_count_gray;
 
   always #1 clk_core = ~clk_core;

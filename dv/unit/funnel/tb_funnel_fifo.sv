@@ -92,6 +92,7 @@ module tb_funnel_fifo;
         .fifo_wr_data  (fifo_wr_data[hart*WORD_W+:WORD_W]),
         .fifo_wr_entry (fifo_wr_entry[hart]),
         .enc_idle      (enc_idle[hart]),
+        .enc_idle_front(enc_idle[hart]),
         .back_idle     (back_idle[hart]),
         .ovf_count_gray(32'd0),
         .clk_fabric    (clk_fabric),
