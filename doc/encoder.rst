@@ -100,13 +100,15 @@ fifo_wr_valid     out   1      write one word
 fifo_wr_data      out   64     word, byte 0 first in stream order
 fifo_wr_entry     out   1      the word starts an entry-point frame
 enc_idle          out   1      nothing held, no open map and no jump count
+enc_idle_front    out   1      as enc_idle, with queued entries not counted
 back_idle         out   1      both queues and the back end empty, registered
 ovf_count_gray    out   32     OVF packets sent, gray coded, registered
 ================  ====  =====  =================================================
 
-When a STOP is owed, ``enc_idle`` falls within 4 core cycles of
-``hart_enable`` falling and stays low until the STOP and its padding are
-in the FIFO.
+When a STOP is owed, ``enc_idle`` and ``enc_idle_front`` fall within 4
+core cycles of ``hart_enable`` falling. ``enc_idle`` stays low until the
+STOP and its padding are in the FIFO, and ``enc_idle_front`` until the
+stop marker has left stage 8 for the main queue.
 
 The configuration inputs are held stable by the register file while the
 hart is enabled, but a fabric reset clears them some cycles before
@@ -118,10 +120,12 @@ otherwise, so every group judged under an enable sees that session's
 values. The privilege mask is read in stage 1 only, so its copy follows
 the ports as soon as the enable is low there. The ingress samples the rest
 when the enable reaches stage 4, and the data unit and the back end sample
-theirs in the cycle ``hart_enable`` rises and hold them through the drain
-that follows. While ``fabric_reset`` is high the encoder clears its
-queues, maps and carries, holds ``stall`` low and ignores the retire
-lanes.
+theirs in the cycle ``hart_enable`` rises. An enable can find them still
+working through entries of the earlier session, and they then sample the
+values those entries were written under, because the register file
+refuses a configuration write until the hart has drained. While
+``fabric_reset`` is high the encoder clears its queues, maps and carries,
+holds ``stall`` low and ignores the retire lanes.
 
 Main entry
 ----------
@@ -433,19 +437,22 @@ lost. The core side answers with two flags, each through its own two-flop
 synchronizer:
 
 - The acknowledge (``sbt_fifo_wr_ack``) is high while the encoder is
-  enabled or has not yet stopped. It has stopped once ``enc_idle`` is high
-  and a settle count of four core cycles has run since the enable fell,
-  which covers the cycles that ``enc_idle`` takes to fall when a STOP is
-  owed. Only the acknowledge paces the request.
-- The busy flag (``sbt_fifo_wr_busy``) is high in the same cases and
-  also while the FIFO holds words. ``fifo_done`` is high while the request
+  enabled or has not yet stopped. It has stopped once ``enc_idle_front``
+  is high and a settle count of four core cycles has run since the enable
+  fell, which covers the cycles that the idle takes to fall when a STOP
+  is owed. Only the acknowledge paces the request.
+- The busy flag (``sbt_fifo_wr_busy``) is high while the encoder is
+  enabled, until ``enc_idle`` is high after the same settle count, and
+  while the FIFO holds words. ``fifo_done`` is high while the request
   is low and either this flag is low with the stager empty or the core
   side is down. The flush, STATUS.IDLE and the lock on the hart's
   configuration registers wait for it.
 
-A hart enabled again therefore starts once its encoder has stopped, while
-the funnel may still be reading frames of the earlier session, and the
-new words follow them in the FIFO.
+A hart enabled again therefore starts once its front end has written the
+stop marker, while its queues, data unit and back end may still hold
+entries of the earlier session and the funnel may still be reading its
+frames. The new session's entries queue behind them, so its words follow
+the earlier ones in the FIFO.
 
 ``make synth-enc_back`` synthesizes the back-end unit alone, flattened,
 with the boundary delays of the SDC on every boundary port (Port delays
@@ -484,7 +491,7 @@ cfg_*                   quasi-static, held in the filter from the stage 1
 me_push, me_entry       stage 8 flops
 bp_push, bp_data        stage 8 flops
 stall, trigger          flops
-fe_idle                 flop
+fe_idle, fe_idle_pipe   flops
 ovf_count_gray          flops
 ======================  ========================================================
 

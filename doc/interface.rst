@@ -820,13 +820,13 @@ hart with identical logic.
      - fabric to core
      - level synchronizer with handshake
      - ``make formal-fifo``, top-level enable and reset tests
-   * - enable acknowledge, encoder enabled or not yet stopped
-       (``sbt_fifo_wr_ack``)
+   * - enable acknowledge, encoder enabled or its front end not yet
+       stopped (``sbt_fifo_wr_ack``)
      - core to fabric
      - level synchronizer with handshake
      - ``make formal-fifo`` (the request rises within 23 fabric cycles
-       once the encoder has stopped), top-level enable tests
-   * - encoder busy, not yet stopped or FIFO not empty
+       once the front end has stopped), top-level enable tests
+   * - encoder busy, not yet idle or FIFO not empty
        (``sbt_fifo_wr_busy``)
      - core to fabric
      - level synchronizer
@@ -933,11 +933,9 @@ HART_EN change while enabled            a set bit starts the hart with an
                                         order, however short, because the
                                         crossing waits for the encoder's
                                         answer to the previous one
-HART_EN bit set while the hart drains   the hart starts once its encoder has
-                                        written everything of the earlier
-                                        session into the FIFO, without waiting
-                                        for the funnel to read it, and its new
-                                        frames follow the earlier ones
+HART_EN bit set while the hart drains   the hart starts within the enable
+                                        windows, and its new frames follow the
+                                        earlier ones
 start and stop on one block             the block is traced and the trace
                                         stops after it
 stop and start on consecutive blocks    trace goes on, with no STOP or SYNC
