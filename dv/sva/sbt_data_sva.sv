@@ -10,7 +10,9 @@ module sbt_data_sva (
     input logic [2:0] dp_take,
     input logic data_idle,
     input logic [6:0] dq_count,
-    input logic [4:0] dp_credit
+    input logic [4:0] dp_credit,
+    input logic enable_rise,
+    input logic [3:0] config_held
 );
 
   localparam int DQ_DEPTH = 64;
@@ -100,6 +102,16 @@ module sbt_data_sva (
       fabric_reset
   ) |-> dp_push == 3'd0 && dq_take == 3'd0);
 
+  // SESSION CONFIGURATION
+  // An enable can find entries of the last session still here. The codes
+  // it samples must be those the entries were written under, which the
+  // register file's hold until the hart has drained guarantees. A push in
+  // the cycle of the enable may already belong to the new session.
+  a_config_kept :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) enable_rise && !data_idle |=> $stable(
+      config_held
+  ));
+
 endmodule
 
 bind sbt_enc_data sbt_data_sva u_data_sva (
@@ -114,32 +126,8 @@ bind sbt_enc_data sbt_data_sva u_data_sva (
     .dp_take(dp_take),
     .data_idle(data_idle),
     .dq_count(u_dq.sbt_dq_count),
-    .dp_credit(u_dcmp.sbt_dc_credit_q)
-);
-
-// SESSION CONFIGURATION
-// The codes sampled at an enable that finds entries of the last session
-// still here must be those the entries were written under, which the
-// register file's hold until the hart has drained guarantees.
-module sbt_data_config_sva (
-    input logic       clk_core,
-    input logic       rst_core_n,
-    input logic       enable_rise,
-    input logic       busy,
-    input logic [3:0] config_held
-);
-
-  a_config_kept :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) enable_rise && busy |=> $stable(
-      config_held
-  ));
-
-endmodule
-
-bind sbt_enc_data sbt_data_config_sva u_data_config_sva (
-    .clk_core(clk_core),
-    .rst_core_n(rst_core_n),
+    .dp_credit(u_dcmp.sbt_dc_credit_q),
     .enable_rise(hart_enable && !sbt_ed_enable_q),
-    .busy(!data_idle || dq_push != 0),
     .config_held({sbt_ed_va_code, sbt_ed_table_code})
 );
+
