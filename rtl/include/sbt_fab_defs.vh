@@ -4,7 +4,7 @@
 localparam SBT_FAB_HOLD_W = 4;
 localparam [SBT_FAB_HOLD_W-1:0] SBT_FAB_HOLD_CYCLES = 4'd8;  // peer-cleared samples to come up
 localparam SBT_FAB_DRAIN_W = 3;
-localparam [SBT_FAB_DRAIN_W-1:0] SBT_FAB_DRAIN_SETTLE = 3'd4;  // core cycles before either encoder idle counts
+localparam [SBT_FAB_DRAIN_W-1:0] SBT_FAB_DRAIN_SETTLE = 3'd4;  // core cycles before enc_idle counts
 localparam SBT_FAB_FREE_W = 8;
 localparam SBT_FAB_STAGE_FRAMES = 2;
 localparam SBT_FAB_OVF_COUNT_W = 32;
