@@ -169,10 +169,13 @@ module sbt_fifo_formal (
   // Frames are produced whole, as the encoder pads every stream to a frame.
   // The back end's idle is free, and a word is offered only while the FIFO's
   // copy of it reads busy, which the encoder keeps to by lowering it several
-  // cycles ahead of its first word. The front end's idle is free as well,
-  // because the words it leaves queued are counted in the writer's idle.
+  // cycles ahead of its first word. The front end is busy while enabled and
+  // stops at a free step once the enable is low, as it does once its stop
+  // marker is written. Once stopped it stays so until the next enable. The
+  // words it leaves queued are counted in the writer's idle.
   reg  [SEQ_W-1:0] env_seq;
   reg  [      2:0] env_pending;
+  reg              env_front_busy;
   wire             env_open = (fifo_free != 8'd0) && !u_fifo.sbt_fifo_wr_back_idle;
 
   assign back_idle     = env_back_idle;
@@ -180,16 +183,19 @@ module sbt_fifo_formal (
   assign fifo_wr_data  = {{PAD_W{1'b0}}, writer_tag, env_seq};
   assign fifo_wr_entry = env_seq[1] ^ env_seq[2];
   assign enc_idle      = (env_pending == 3'd0);
-  assign enc_idle_front = env_front_idle;
+  assign enc_idle_front = !env_front_busy;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      env_seq     <= {SEQ_W{1'b0}};
-      env_pending <= 3'd0;
+      env_seq        <= {SEQ_W{1'b0}};
+      env_pending    <= 3'd0;
+      env_front_busy <= 1'b0;
     end else if (fabric_reset) begin
-      env_seq     <= {SEQ_W{1'b0}};
-      env_pending <= 3'd0;
+      env_seq        <= {SEQ_W{1'b0}};
+      env_pending    <= 3'd0;
+      env_front_busy <= 1'b0;
     end else begin
+      env_front_busy <= hart_enable || (env_front_busy && !env_front_idle);
       if (fifo_wr_valid) env_seq <= env_seq + 1'b1;
       env_pending <= env_pending - {2'd0, fifo_wr_valid} +
           ((env_produce && hart_enable && env_pending <= 3'd4) ? 3'd2 : 3'd0);
