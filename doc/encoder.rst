@@ -108,7 +108,9 @@ ovf_count_gray    out   32     OVF packets sent, gray coded, registered
 When a STOP is owed, ``enc_idle`` and ``enc_idle_front`` fall within 4
 core cycles of ``hart_enable`` falling. ``enc_idle`` stays low until the
 STOP and its padding are in the FIFO, and ``enc_idle_front`` until the
-stop marker has left stage 8 for the main queue.
+stop marker has left stage 8 for the main queue. Once high with the
+enable low, either stays high until the enable rises again, which the
+FIFO's enable handshake relies on.
 
 The configuration inputs are held stable by the register file while the
 hart is enabled, but a fabric reset clears them some cycles before
