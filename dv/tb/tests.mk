@@ -312,6 +312,10 @@ reenable_backlog_SET := va=64 sync_per=64 stall_en=1 stall_limit=65535 group_ins
 reenable_full_queues_PROGS := $(MEASURED)
 reenable_full_queues_SET := va=48 bmap=16 jtc=8 ras=8 data_mode=3 data_table=16 stall_en=1 \
   stall_limit=65535 group_instructions=8 ovf_space=16 7.stall_en=0 7.data_table=0 max_records=100000
+# Hart 0 in trap groups at weight 15 and hart 7 at weight 0, both in stall
+# mode with data trace, hart 7 with no table so that every item is a DADDR
+reenable_stall_backlog_SET := va=48 bmap=16 jtc=8 ras=8 sync_per=64 stall_en=1 stall_limit=65535 \
+  0.data_mode=3 0.data_table=16 7.data_mode=3 7.data_table=0
 
 TB_BENCH = $(if $(filter enc_%,$(TEST)),enc,top)
 TB_HARTS = $(if $(filter enc,$(TB_BENCH)),1,8)

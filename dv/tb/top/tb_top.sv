@@ -4798,6 +4798,360 @@ module tb_top;
     add_model_checks(1'b1);
   endtask
 
+  // RE-ENABLE IN STALL MODE BEHIND A BACKLOG
+  // Hart 0 retires trap groups every cycle at weight 15. Hart 7, at weight 0
+  // and in hart 1's place of the two-hart case, fills its FIFO and its
+  // queues in stall mode, goes quiet until its stall has stayed low, and is
+  // disabled and enabled again 460 to 520 core cycles later, while its
+  // encoder still owes more than its FIFO has free.
+  localparam logic [7:0] BACKLOG_HARTS = 8'h81;
+  localparam logic [7:0] BACKLOG_OTHERS = 8'h01;
+  localparam logic [31:0] BACKLOG_WEIGHTS = 32'h0000_000f;  // hart 0 at 15, hart 7 at 0
+  localparam int BACKLOG_W_READY_PERCENT = 50;
+  localparam int BACKLOG_IDLE_CYCLES = 3000;
+  localparam int BACKLOG_LOW_CYCLES = 16;
+  localparam int BACKLOG_PLAN_GROUPS = 16;
+  localparam int BACKLOG_WAIT_LIMIT = 40000;
+  localparam int BACKLOG_AFTER_CYCLES = 500;
+
+  // Late limit for the SYNC of reason enable, counted from the end of the
+  // windows. The stall was low for 16 cycles before the disable and only
+  // the stop marker was charged since, so at the enable every queue is at
+  // most one entry below its stall threshold. The first groups can then hold
+  // stall high until the FIFO has taken one more entry of the earlier
+  // session. That is about 80 bytes at most (four data address packets and
+  // a periodic SYNC with its pad), and at WREADY 50% hart 7 gets one frame
+  // in about 52 core cycles, so 5 frames take about 260 cycles. The rest
+  // covers the core's stall grace and the ingress pipeline.
+  localparam int BACKLOG_SYNC_SLACK = 400;
+
+  bit backlog_in_handler;  // hart 0 has trapped and not yet returned
+
+  // Four blocks in most groups, with a trap in every other one
+  function automatic record_queue_t trap_traffic_group(synth_stream stream);
+    record_queue_t group;
+    record_t r;
+    if (backlog_in_handler) begin
+      r = stream.block(KIND_NONE, 2);
+      stream.accesses(r, 0, 1);
+      group.push_back(r);
+      group.push_back(stream.block(KIND_XRET, 1));
+      group.push_back(stream.block(KIND_BRANCH, 2, rng.chance(50)));
+      if (rng.chance(90)) group.push_back(stream.block(KIND_BRANCH, 2, rng.chance(50)));
+      backlog_in_handler = 1'b0;
+    end else begin
+      r = stream.block(KIND_BRANCH, 2, rng.chance(50));
+      stream.accesses(r, 1);
+      group.push_back(r);
+      group.push_back(stream.block(KIND_NONE, 2));
+      if (rng.chance(90)) group.push_back(stream.block(KIND_BRANCH, 2, rng.chance(50)));
+      group.push_back(stream.trap(8, 3));
+      backlog_in_handler = 1'b1;
+    end
+    return group;
+  endfunction
+
+  // Four blocks in most groups, and one to four items in half of them, at
+  // the probe addresses, so that every DADDR holds at least 5 bytes
+  function automatic record_queue_t backlog_group(synth_stream stream);
+    record_queue_t group;
+    int blocks = rng.chance(90) ? 4 : 3;
+    int items = rng.chance(50) ? rng.between(1, 4) : 0;
+    for (int b = 0; b < blocks; b++) begin
+      record_t r;
+      if (b == blocks - 1 || rng.chance(50)) r = stream.block(KIND_BRANCH, 2, rng.chance(50));
+      else r = stream.block(KIND_NONE, 2);
+      for (int i = 0; i < 2 && items > 0; i++) begin
+        add_memory(r, 4 * i, rng.chance(40), PROBE_DATA_BASE + 64'(probe_item) * PROBE_DATA_STRIDE);
+        probe_item = (probe_item + 1) % PROBE_ITEM_WRAP;
+        items--;
+      end
+      group.push_back(r);
+    end
+    return group;
+  endfunction
+
+  // One core cycle, with both plans topped up 1 ps after the falling edge,
+  // where the monitor has logged the decisions.
+  task automatic backlog_cycle();
+    @(negedge clk_core);
+    #1;
+    while (cores[0].group_plan.size() < BACKLOG_PLAN_GROUPS)
+      cores[0].push_group(trap_traffic_group(synth[0]));
+    while (cores[REENABLE_HART].group_plan.size() < BACKLOG_PLAN_GROUPS)
+      cores[REENABLE_HART].push_group(backlog_group(synth[REENABLE_HART]));
+  endtask
+
+  task automatic test_reenable_stall_backlog();
+    int hart = REENABLE_HART;
+    int active_cycles = rng.between(2500, 3000);
+    int gap = rng.between(460, 520);
+    int waited;
+    int low_run;
+    int stall_run;
+    int stall_longest;
+    int free_enable;
+    int frames;
+    int sunk_disable;
+    int sunk_enable;
+    longint unsigned active_start;
+    longint unsigned first_full = 0;
+    longint unsigned disable_cycle;
+    longint unsigned stop_cycle;
+    longint unsigned enable_cycle;
+    longint unsigned window_cycle = 0;
+    longint unsigned window_end = 0;
+    longint unsigned sync_cycle = 0;
+    longint unsigned sync_seen = 0;
+    longint unsigned words_disable;
+    longint unsigned words_enable;
+    longint unsigned beats_disable;
+    longint unsigned beats_enable;
+    longint unsigned stops_before;
+    longint unsigned seen_groups;
+    longint unsigned seen_admits;
+    longint unsigned seen_drops;
+    longint unsigned untraced_late = 0;
+    longint owed;
+    bit sync_dropped = 1'b0;
+    string windows;
+
+    // System-memory sink
+    sink_size = REENABLE_SINK_SIZE;
+    random_weights = 1'b0;
+    funnel_weight = BACKLOG_WEIGHTS;
+    axi.aw_ready_percent = 100;
+    axi.w_ready_percent = BACKLOG_W_READY_PERCENT;
+    axi.min_latency = 1;
+    axi.max_latency = 4;
+    axi_stop_mode = 1'b1;
+    stall_limit_check = 1'b1;
+    note($sformatf(
+         "hart %0d: quiet for %0d cycles, then %0d cycles of groups, re-enabled %0d cycles after its disable",
+         hart,
+         BACKLOG_IDLE_CYCLES,
+         active_cycles,
+         gap
+         ));
+
+    for (int h = 0; h < HARTS; h++) cores[h].bubble_percent = 0;
+    hold_cores(1'b1);
+    configure();
+    apb.write(REG_SINK_BASE_LO, REENABLE_SINK_BASE[31:0]);
+    apb.write(REG_SINK_BASE_HI, REENABLE_SINK_BASE[63:32]);
+    apb.check(REG_SINK_BASE_LO, REENABLE_SINK_BASE[31:0]);
+    apb.check(REG_SINK_BASE_HI, REENABLE_SINK_BASE[63:32]);
+    axi.open_window(REENABLE_SINK_BASE, REENABLE_MODEL_BYTES);
+    apb.write(REG_HART_EN, {24'h0, BACKLOG_HARTS});
+    apb.write(REG_CTRL, CTRL_EN | CTRL_SINK_AXI);
+    apb.check(REG_CTRL, CTRL_EN | CTRL_SINK_AXI, CTRL_EN | CTRL_WRAP | CTRL_SINK_AXI);
+    fifo_watch = 1'b1;
+    backlog_cycle();
+    cores[0].hold = 1'b0;
+
+    // FIRST SESSION OF HART 7
+    repeat (BACKLOG_IDLE_CYCLES) backlog_cycle();
+    cores[hart].hold = 1'b0;
+    active_start = core_cycle;
+    repeat (active_cycles) begin
+      backlog_cycle();
+      if (first_full == 0 && fifo_full_cycles[hart] != 0) first_full = core_cycle;
+    end
+    cores[hart].hold = 1'b1;
+    note($sformatf(
+         "hart %0d: %0d groups driven, %0d stalled cycles, FIFO full from cycle %0d of the %0d",
+         hart,
+         cores[hart].groups_driven,
+         cores[hart].stalled_cycles,
+         first_full == 0 ? 0 : first_full - active_start,
+         active_cycles
+         ));
+    if (first_full == 0 || first_full - active_start > 64'(active_cycles / 2))
+      fail($sformatf(
+           "hart %0d: FIFO not full in the first half of its groups, so the case was not reached",
+           hart
+           ));
+
+    // Nothing more until every queue is back at its stall threshold
+    low_run = 0;
+    waited  = 0;
+    while (low_run < BACKLOG_LOW_CYCLES && waited < BACKLOG_WAIT_LIMIT) begin
+      backlog_cycle();
+      waited++;
+      low_run = (stall[hart] === 1'b0) ? low_run + 1 : 0;
+    end
+    note($sformatf(
+         "hart %0d: stall low for %0d cycles in a row after %0d cycles", hart, low_run, waited));
+    if (low_run < BACKLOG_LOW_CYCLES)
+      fail($sformatf(
+           "hart %0d: stall not low for %0d cycles in a row within %0d cycles",
+           hart,
+           BACKLOG_LOW_CYCLES,
+           BACKLOG_WAIT_LIMIT
+           ));
+
+    // DISABLE
+    stops_before = stop_marks[hart];
+    apb.write(REG_HART_EN, {24'h0, BACKLOG_OTHERS});
+    disable_cycle = core_cycle;
+    words_disable = fifo_words[hart];
+    beats_disable = axi.w_transfers;
+    repeat (gap - 1) backlog_cycle();
+    stop_cycle = stop_mark_cycle[hart];
+    if (stop_marks[hart] == stops_before)
+      fail($sformatf(
+           "hart %0d: no stop marker in the %0d cycles after the disable of cycle %0d",
+           hart,
+           gap,
+           disable_cycle
+           ));
+    if (ovf_marks[hart] != 0 || drops[hart] != 0)
+      fail($sformatf(
+           "hart %0d: %0d overflow markers and %0d drops before the stop marker",
+           hart,
+           ovf_marks[hart],
+           drops[hart]
+           ));
+
+    // RE-ENABLE
+    // The watch keeps the highest backlog only, so it is cleared to read
+    // that of one edge.
+    fifo_backlog_high[hart] = 0;
+    backlog_cycle();
+    free_enable  = FIFO_DEPTH_WORDS - fifo_backlog_high[hart];
+    words_enable = fifo_words[hart];
+    beats_enable = axi.w_transfers;
+    seen_groups  = present_groups[hart];
+    seen_admits  = admits[hart];
+    seen_drops   = drops[hart];
+    apb.write(REG_HART_EN, {24'h0, BACKLOG_HARTS});
+    enable_cycle = core_cycle;
+    cores[hart].hold = 1'b0;
+    stall_run = 0;
+    stall_longest = 0;
+    waited = 0;
+    while (waited < BACKLOG_WAIT_LIMIT) begin
+      backlog_cycle();
+      waited++;
+      if (window_cycle == 0 && !enable_window[hart]) begin
+        window_cycle = core_cycle;
+        window_end   = window_cycle;
+        if (stop_cycle + 64'(ENABLE_CORE_CYCLES) > window_end)
+          window_end = stop_cycle + 64'(ENABLE_CORE_CYCLES);
+      end
+      if (window_cycle != 0 && sync_cycle == 0) begin
+        stall_run = (stall[hart] === 1'b1) ? stall_run + 1 : 0;
+        if (stall_run > stall_longest) stall_longest = stall_run;
+      end
+      if (present_groups[hart] != seen_groups) begin
+        bit admitted = admits[hart] != seen_admits;
+        bit dropped = drops[hart] != seen_drops;
+        seen_groups = present_groups[hart];
+        seen_admits = admits[hart];
+        seen_drops  = drops[hart];
+        if (sync_cycle == 0 && (admitted || dropped)) begin
+          sync_cycle = decided_cycle[hart];
+          sync_seen = core_cycle;
+          sync_dropped = dropped;
+        end else if (sync_cycle == 0 && window_cycle != 0 && decided_cycle[hart] > window_end) begin
+          untraced_late++;
+        end
+      end
+      if (sync_cycle != 0 && window_cycle != 0 &&
+          core_cycle >= sync_seen + 64'(BACKLOG_AFTER_CYCLES) &&
+          core_cycle >= window_end + 64'(BACKLOG_SYNC_SLACK + BACKLOG_AFTER_CYCLES))
+        break;
+    end
+
+    // FLUSH
+    hold_cores(1'b1);
+    for (int h = 0; h < HARTS; h++) begin
+      cores[h].group_plan.delete();
+      cores[h].records.delete();
+    end
+    core_cycles(20);
+    fifo_watch = 1'b0;
+    flush_session();
+    read_axi_sink();
+    if (sink_error || wrapped) fail("error or wrap in a session that should have neither");
+    check_no_overflow();
+
+    // EARLIER SESSION AHEAD OF THE NEW ONE
+    first_session_frames(hart, beats_disable, beats_enable, frames, sunk_disable, sunk_enable);
+    owed = 16 * longint'(frames) - 8 * longint'(words_enable);
+    note($sformatf(
+         "hart %0d: %0d frames (%0d bytes) up to its STOP, %0d FIFO words written at the disable and %0d at the re-enable, %0d words free then, so %0d bytes owed",
+         hart,
+         frames,
+         16 * frames,
+         words_disable,
+         words_enable,
+         free_enable,
+         owed
+         ));
+    if (frames <= 0) begin
+      fail($sformatf("hart %0d: no SYNC of reason enable after its first session", hart));
+    end else begin
+      if (2 * longint'(frames) < longint'(words_enable))
+        fail($sformatf(
+             "hart %0d: only %0d frames ahead of the new session, but %0d words were written before the re-enable",
+             hart,
+             frames,
+             words_enable
+             ));
+      if (owed <= 8 * longint'(free_enable))
+        fail($sformatf(
+             "hart %0d: at the re-enable its encoder owed %0d bytes against %0d free FIFO words, so the case was not reached",
+             hart,
+             owed,
+             free_enable
+             ));
+    end
+
+    // ENABLE WINDOWS
+    windows = $sformatf(
+        "HART_EN cleared at cycle %0d, stop marker at cycle %0d, HART_EN set at cycle %0d, windows closed at cycle %0d",
+        disable_cycle,
+        stop_cycle,
+        enable_cycle,
+        window_end
+    );
+    if (window_cycle == 0 || sync_cycle == 0) begin
+      fail($sformatf(
+           "hart %0d: no group traced within %0d cycles of the re-enable. %s",
+           hart,
+           BACKLOG_WAIT_LIMIT,
+           windows
+           ));
+    end else begin
+      note($sformatf(
+           "hart %0d: %s. SYNC of reason enable with the group of cycle %0d, %0d cycles after the windows, %0d groups in between not traced, stall high for up to %0d cycles in a row",
+           hart,
+           windows,
+           sync_cycle,
+           longint'(sync_cycle) - longint'(window_end),
+           untraced_late,
+           stall_longest
+           ));
+      if (sync_dropped)
+        fail($sformatf("hart %0d: first group traced after the re-enable was dropped", hart));
+      if (sync_cycle > window_end + 64'(BACKLOG_SYNC_SLACK))
+        fail($sformatf(
+             "hart %0d: SYNC of reason enable %0d cycles after the windows closed, limit %0d",
+             hart,
+             sync_cycle - window_end,
+             BACKLOG_SYNC_SLACK
+             ));
+      if (untraced_late != 0)
+        fail($sformatf(
+             "hart %0d: %0d groups presented after the windows closed were not traced",
+             hart,
+             untraced_late
+             ));
+    end
+    add_model_checks(1'b0);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test));
@@ -4959,6 +5313,7 @@ module tb_top;
           "cmp_adjacent", "cmp_drop", "cmp_sv39_upper", "cmp_while_enabled", "cmp_random":
       test_comparators();
       "reenable_full_queues": test_reenable_full_queues();
+      "reenable_stall_backlog": test_reenable_stall_backlog();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
