@@ -422,17 +422,19 @@ FLOW_TIMES = for log in $(addprefix $(SYN_LOGS)/,$(1)); do \
 # The flow's synthesis rules do not see a change to an include file or a
 # hook script, so each netlist is stamped with the hash of its sources as
 # a layout is, and the joined netlist is always linked again.
+# Each flow step holds the build folder's memory lock shared, so that it
+# never runs beside a detailed router of make pnr in the same folder.
 synth: flow-home
 	@$(call PNR_PREPARE,encoder_flat)
 	@$(call PNR_PREPARE,shell)
 	rm -rf $(foreach kind,results logs reports objects,$(SYN_DIR)/$(kind)/asap7/sbt/top)
-	$(FLOW_MAKE) SBT_UNIT=encoder_flat synth
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=encoder_flat synth)
 	@$(call PNR_FINISH,encoder_flat)
-	$(FLOW_MAKE) SBT_UNIT=shell $(abspath $(SYN_DIR)/results/asap7/sbt/shell/1_2_yosys.v)
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=shell $(abspath $(SYN_DIR)/results/asap7/sbt/shell/1_2_yosys.v))
 	@$(call PNR_FINISH,shell)
-	$(FLOW_MAKE) SBT_UNIT=top synth
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=top synth)
 	@$(call FLOW_TIMES,encoder_flat/1_*.log shell/1_?_*.log top/1_*.log)
-	@$(call FLOW_CHECK,top,synth)
+	@$(PNR_SHARED) || exit 1; $(call FLOW_CHECK,top,synth)
 
 # The encoder's unit sizes come from the netlist with its units kept and
 # its timing from the flattened one.
@@ -445,9 +447,9 @@ synth-encoder: flow-home
 
 # One unit alone, for a quicker timing figure than the full size.
 synth-%: flow-home
-	$(FLOW_MAKE) SBT_UNIT=$* synth
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=$* synth)
 	@$(call FLOW_TIMES,$*/1_*.log)
-	@$(call FLOW_CHECK,$*,synth)
+	@$(PNR_SHARED) || exit 1; $(call FLOW_CHECK,$*,synth)
 
 # LAYOUT UNITS
 # Each encoder unit is laid out once, from the config that the parent's
@@ -513,7 +515,10 @@ PNR_FINISH = folder=$$($(PNR_HASH) --folder $(1)) && test -n "$$folder" && read 
 # and the other steps take a few GB each. make pnr therefore runs the
 # units side by side under one lock file: each flow stage and each check
 # holds it shared, and a unit's detailed route holds it alone, so while a
-# router runs no other step does. A router first takes the gate, which
+# router runs no other step does. The steps of make synth and make
+# synth-UNIT hold it shared as well. The lock belongs to the build folder,
+# so runs in other folders and other programs are not held back by it.
+# A router first takes the gate, which
 # every shared holder passes through, so that new steps wait behind it
 # instead of keeping it out. The router's threads are PNR_ROUTE_JOBS, at
 # which the routers' peak memory was measured.
