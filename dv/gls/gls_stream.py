@@ -30,16 +30,19 @@ def regroup(records, generator, groups, bubble_percent, first_cycle):
         group = []
         instructions = 0
         uninferable = 0
+        memory = 0
         while index < len(records) and len(group) < model_records.GROUP_RECORDS:
             record = records[index]
             extra = 1 if model_records.uninferable(record.kind) else 0
             if group and (instructions >= target
                           or instructions + record.count > model_records.GROUP_INSTRUCTIONS
-                          or uninferable + extra > model_records.GROUP_UNINFERABLE):
+                          or uninferable + extra > model_records.GROUP_UNINFERABLE
+                          or memory + len(record.memory) > model_records.GROUP_MEMORY):
                 break
             group.append(record)
             instructions += record.count
             uninferable += extra
+            memory += len(record.memory)
             index += 1
         planned.append((cycle, group))
         cycle += 1
@@ -48,30 +51,39 @@ def regroup(records, generator, groups, bubble_percent, first_cycle):
     return planned
 
 
-# Only the model's fields and STALL_EN can be set, since the bench drives
-# the other registers of the hart with fixed values.
-SETTABLE = tb_config.MODEL_FIELDS + ("stall_en",)
+# Only the model's fields, the data trace fields and STALL_EN can be set,
+# since the bench drives the other registers of the hart with fixed values.
+SETTABLE = tb_config.MODEL_FIELDS + tb_config.DATA_FIELDS + ("stall_en",)
 
 
 def settings_of(args):
     with open(args.cfg) as handle:
         settings = json.load(handle)
     fields = dict(tb_config.DEFAULTS)
-    fields.update({key: settings[key] for key in tb_config.MODEL_FIELDS if key in settings})
+    fields.update({key: settings[key] for key in SETTABLE if key in settings})
     for text in args.set:
         key, _, value = text.partition("=")
-        if key not in SETTABLE or not value:
-            sys.exit(f"error: --set {text}: expected one of {', '.join(SETTABLE)} and a value")
-        fields[key] = int(value, 0)
+        hart, _, key = key.rpartition(".")
+        if key not in SETTABLE or not value or (hart and not hart.isdigit()):
+            sys.exit(f"error: --set {text}: expected one of {', '.join(SETTABLE)}, with H. "
+                     "for hart H alone, and a value")
+        if not hart or int(hart) == args.hart:
+            fields[key] = int(value, 0)
+    try:
+        tb_config.data_cfg(fields)
+    except tb_config.SettingError as error:
+        sys.exit(f"error: {error}")
     return fields
 
 
 def stimulus(args):
     fields = settings_of(args)
     generator = random.Random(args.seed)
-    # Data trace stays off in the gate-level runs, so the benches present no
-    # memory records and the drive logs leave them out.
-    records = [record._replace(memory=()) for record in model_records.read_retire(args.retire)]
+    # With data trace off the memory records are left out, so that the
+    # grouping, and with it the stream, stays that of the runs without them.
+    records = model_records.read_retire(args.retire)
+    if not fields["data_mode"]:
+        records = [record._replace(memory=()) for record in records]
     limit = args.groups if args.groups > 0 else len(records)
     planned = regroup(records, generator, limit, args.bubble_percent, args.first_cycle)
     if args.groups > 0 and len(planned) < args.groups:
@@ -80,8 +92,11 @@ def stimulus(args):
     # The model reads the hart's settings from a file of its own, which
     # carries the overrides.
     os.makedirs(args.out_dir, exist_ok=True)
+    model_fields = tb_config.MODEL_FIELDS
+    if fields["data_mode"] or fields["data_table"]:
+        model_fields += tb_config.DATA_FIELDS
     with open(os.path.join(args.out_dir, f"hart{args.hart}.json"), "w") as handle:
-        json.dump({key: fields[key] for key in tb_config.MODEL_FIELDS}, handle, indent=2)
+        json.dump({key: fields[key] for key in model_fields}, handle, indent=2)
         handle.write("\n")
     groups = [model_records.Group(cycle, (args.time_base + cycle // 2) & MASK64, group)
               for cycle, group in planned]
@@ -99,6 +114,7 @@ def stimulus(args):
 
     plusargs = [
         f"+cfg_hart{args.hart}={tb_config.hart_cfg(fields):x}",
+        f"+cfg_data{args.hart}={tb_config.data_cfg(fields):x}",
         f"+sync_per={fields['sync_per']}",
         f"+time_base={args.time_base:x}",
         f"+last_cycle{args.hart}={last_cycle}",
@@ -106,8 +122,10 @@ def stimulus(args):
     with open(os.path.join(args.out_dir, f"hart{args.hart}.plusargs"), "w") as handle:
         handle.write("\n".join(plusargs) + "\n")
     instructions = sum(record.count for group in groups for record in group.records)
+    memory = sum(len(record.memory) for group in groups for record in group.records)
     print(f"hart {args.hart}: {len(groups)} groups, {sum(len(group.records) for group in groups)} records, "
-          f"{instructions} instructions, cycles {groups[0].cycle} to {last_cycle}")
+          f"{memory} memory records, {instructions} instructions, cycles {groups[0].cycle} to "
+          f"{last_cycle}")
 
 
 # DRIVEN GROUPS
@@ -235,8 +253,8 @@ def main():
     make = commands.add_parser("stimulus", help="drive log, decision log and plusargs")
     make.add_argument("--retire", required=True)
     make.add_argument("--cfg", required=True)
-    make.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
-                      help="override a field of the configuration")
+    make.add_argument("--set", action="append", default=[], metavar="[H.]FIELD=VALUE",
+                      help="override a field of the configuration, for hart H alone with H.")
     make.add_argument("--hart", type=int, default=0)
     make.add_argument("--groups", type=int, required=True, help="0 for every group")
     make.add_argument("--seed", type=int, default=1)

@@ -16,7 +16,12 @@ module sbt_gls_replay #(
     rt_target,
     rt_priv,
     rt_context,
-    rt_cause
+    rt_cause,
+    mr_valid,
+    mr_block,
+    mr_offset,
+    mr_store,
+    mr_addr
 );
 
   // Shared include files declare more constants than the bench uses.
@@ -38,11 +43,17 @@ module sbt_gls_replay #(
   output reg [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   output reg [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   output reg [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  output reg [SBT_MEM_LANES-1:0] mr_valid;
+  output reg [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  output reg [SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  output reg [SBT_MEM_LANES-1:0] mr_store;
+  output reg [SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
 
   // STATE
   integer errors = 0;
   integer groups_driven = 0;
   integer groups_deferred = 0;
+  integer memory_driven = 0;
   integer first_cycle = -1;
   integer last_driven = -1;  // sampling cycle of the last group driven
   reg finished = 1'b0;
@@ -128,6 +139,13 @@ module sbt_gls_replay #(
       rt_priv = 0;
       rt_context = 0;
       rt_cause = 0;
+      mr_valid = 0;
+      for (lane = 0; lane < SBT_MEM_LANES; lane = lane + 1) begin
+        mr_block[lane*SBT_MEM_BLOCK_W+:SBT_MEM_BLOCK_W] = $random;
+        mr_offset[lane*SBT_MEM_OFFSET_W+:SBT_MEM_OFFSET_W] = $random;
+        mr_store[lane] = $random;
+        mr_addr[lane*SBT_ADDR_W+:SBT_ADDR_W] = {$random, $random};
+      end
     end
   endtask
 
@@ -142,6 +160,10 @@ module sbt_gls_replay #(
     integer priv;
     reg [SBT_CTX_W-1:0] context_id;
     reg [SBT_CAUSE_W-1:0] cause;
+    integer block;
+    integer offset;
+    integer store;
+    reg [SBT_ADDR_W-1:0] address;
     begin
       if (delay == 0 && next_timebase !== time_count)
         fail("drive log timebase differs from the bench timebase");
@@ -183,6 +205,27 @@ module sbt_gls_replay #(
         read_line;
       end
       if (lane == 0) fail("records file: group without records");
+
+      // Memory records follow the group's R lines and fill the lanes from 0.
+      lane = 0;
+      while (line_valid && first_char(
+          line
+      ) == "M") begin
+        fields = $sscanf(line, "M %d %d %d %h", block, offset, store, address);
+        if (fields != 4 || lane >= SBT_MEM_LANES) begin
+          fail("records file: bad M line");
+        end else begin
+          mr_valid[lane] = 1'b1;
+          mr_block[lane*SBT_MEM_BLOCK_W+:SBT_MEM_BLOCK_W] = block;
+          mr_offset[lane*SBT_MEM_OFFSET_W+:SBT_MEM_OFFSET_W] = offset;
+          mr_store[lane] = store;
+          mr_addr[lane*SBT_ADDR_W+:SBT_ADDR_W] = address;
+          $fwrite(driven_fd, "M %0d %0d %0d %016h\n", block, offset, store, address);
+          memory_driven = memory_driven + 1;
+        end
+        lane = lane + 1;
+        read_line;
+      end
       groups_driven = groups_driven + 1;
       if (delay != 0) groups_deferred = groups_deferred + 1;
       last_driven = cycle + 1;

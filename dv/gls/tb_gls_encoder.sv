@@ -38,6 +38,12 @@ module tb_gls_encoder;
   wire [SBT_LANES*SBT_PRIV_W-1:0] rt_priv;
   wire [SBT_LANES*SBT_CTX_W-1:0] rt_context;
   wire [SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
+  wire [SBT_MEM_LANES-1:0] mr_valid;
+  wire [SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  wire [SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  wire [SBT_MEM_LANES-1:0] mr_store;
+  wire [SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
+  reg [SBT_CFG_DATA_W-1:0] cfg_data;
   reg [SBT_TIME_W-1:0] time_count;
   reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart;
   reg [SBT_SYNC_PER_PACKETS_WIDTH-1:0] cfg_sync_per;
@@ -52,14 +58,7 @@ module tb_gls_encoder;
   wire [SBT_OVF_COUNT_GAPS_WIDTH-1:0] ovf_count_gray;
   reg [SBT_FIFO_PTR_W:0] fifo_free = FIFO_WORDS;
 
-  // Data trace is off, so no memory record is presented.
   sbt_encoder dut (
-      .mr_valid({SBT_MEM_LANES{1'b0}}),
-      .mr_block({SBT_MEM_LANES * SBT_MEM_BLOCK_W{1'b0}}),
-      .mr_offset({SBT_MEM_LANES * SBT_MEM_OFFSET_W{1'b0}}),
-      .mr_store({SBT_MEM_LANES{1'b0}}),
-      .mr_addr({SBT_MEM_LANES * SBT_ADDR_W{1'b0}}),
-      .cfg_data({SBT_CFG_DATA_W{1'b0}}),
       .cfg_stall_limit({SBT_STALL_LIMIT_CYCLES_WIDTH{1'b1}}),
       .cfg_ovf_space(OVF_SPACE),
       .cfg_cmp_addr({SBT_FAB_CMP_ADDR_N * SBT_ADDR_W{1'b0}}),
@@ -218,6 +217,7 @@ module tb_gls_encoder;
   initial begin
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "";
     if (!$value$plusargs("cfg_hart0=%h", cfg_hart)) fail("no +cfg_hart0");
+    if (!$value$plusargs("cfg_data0=%h", cfg_data)) fail("no +cfg_data0");
     if (!$value$plusargs("sync_per=%d", cfg_sync_per)) fail("no +sync_per");
     if (!$value$plusargs("time_base=%h", time_base)) fail("no +time_base");
     if (!$value$plusargs("seed=%d", fifo_seed)) fifo_seed = 1;
@@ -271,8 +271,8 @@ module tb_gls_encoder;
     if (!replay.finished) fail("records file not driven to its end");
     errors = errors + replay.errors;
     $fclose(words_fd);
-    $display("%0d groups driven, %0d words written, %0d cycles", replay.groups_driven,
-             words_written, cycle);
+    $display("%0d groups driven, %0d memory records, %0d words written, %0d cycles",
+             replay.groups_driven, replay.memory_driven, words_written, cycle);
     $display("stall rose %0d times and was high %0d cycles, %0d groups deferred,", stall_rises,
              stall_cycles, replay.groups_deferred, " %0d reader holds, FIFO full %0d cycles",
              reader_holds, fifo_full_cycles);

@@ -62,15 +62,11 @@ module tb_gls_fabric;
   wire [HARTS*SBT_LANES*SBT_CTX_W-1:0] rt_context;
   wire [HARTS*SBT_LANES*SBT_CAUSE_W-1:0] rt_cause;
   wire [HARTS-1:0] stall;
-
-  // MEMORY RECORDS
-  // HART_DCFG stays at its reset value, so data trace is off and no memory
-  // record is presented.
-  wire [HARTS*SBT_MEM_LANES-1:0] mr_valid = 0;
-  wire [HARTS*SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block = 0;
-  wire [HARTS*SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset = 0;
-  wire [HARTS*SBT_MEM_LANES-1:0] mr_store = 0;
-  wire [HARTS*SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr = 0;
+  wire [HARTS*SBT_MEM_LANES-1:0] mr_valid;
+  wire [HARTS*SBT_MEM_LANES*SBT_MEM_BLOCK_W-1:0] mr_block;
+  wire [HARTS*SBT_MEM_LANES*SBT_MEM_OFFSET_W-1:0] mr_offset;
+  wire [HARTS*SBT_MEM_LANES-1:0] mr_store;
+  wire [HARTS*SBT_MEM_LANES*SBT_ADDR_W-1:0] mr_addr;
 
   genvar hart;
   generate
@@ -91,15 +87,19 @@ module tb_gls_fabric;
           .rt_target (rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
           .rt_priv   (rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
           .rt_context(rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
-          .rt_cause  (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W])
+          .rt_cause  (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
+          .mr_valid  (mr_valid[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_block  (mr_block[hart*SBT_MEM_LANES*SBT_MEM_BLOCK_W+:SBT_MEM_LANES*SBT_MEM_BLOCK_W]),
+          .mr_offset (mr_offset[hart*SBT_MEM_LANES*SBT_MEM_OFFSET_W+:SBT_MEM_LANES*SBT_MEM_OFFSET_W]),
+          .mr_store  (mr_store[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_addr   (mr_addr[hart*SBT_MEM_LANES*SBT_ADDR_W+:SBT_MEM_LANES*SBT_ADDR_W])
       );
     end
   endgenerate
 
   // DUT
-  // sbt_top with each encoder's two layout units and the fabric side as
-  // netlists. The data unit of each encoder is not a layout unit, so it
-  // runs from its RTL.
+  // sbt_top with each encoder's three layout units and the fabric side as
+  // netlists.
   reg [SBT_FAB_APB_ADDR_W-1:0] paddr = 0;
   reg psel = 1'b0;
   reg penable = 1'b0;
@@ -154,6 +154,8 @@ module tb_gls_fabric;
   integer last_cycle1;
   reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart0;
   reg [SBT_HART_CFG_STALL_EN_LSB:0] cfg_hart1;
+  reg [SBT_CFG_DATA_W-1:0] cfg_data0;
+  reg [SBT_CFG_DATA_W-1:0] cfg_data1;
   reg [31:0] sync_per;
   reg [1023:0] out_dir;
   reg checking = 1'b0;
@@ -340,6 +342,8 @@ module tb_gls_fabric;
     if (!$value$plusargs("time_base=%h", time_base)) fail("no +time_base");
     if (!$value$plusargs("cfg_hart0=%h", cfg_hart0)) fail("no +cfg_hart0");
     if (!$value$plusargs("cfg_hart1=%h", cfg_hart1)) fail("no +cfg_hart1");
+    if (!$value$plusargs("cfg_data0=%h", cfg_data0)) fail("no +cfg_data0");
+    if (!$value$plusargs("cfg_data1=%h", cfg_data1)) fail("no +cfg_data1");
     if (!$value$plusargs("last_cycle0=%d", last_cycle0)) fail("no +last_cycle0");
     if (!$value$plusargs("last_cycle1=%d", last_cycle1)) fail("no +last_cycle1");
     sink_axi = $test$plusargs("sink_axi");
@@ -375,6 +379,9 @@ module tb_gls_fabric;
     if (word !== SBT_RST_ID) fail("ID register differs from its reset value");
     apb_write(SBT_REG_HART_CFG, cfg_hart0);
     apb_write(SBT_REG_HART_CFG + SBT_REG_HART_CFG_STRIDE, cfg_hart1);
+    // HART_DCFG keeps its reset value on a hart without data trace.
+    if (cfg_data0 != 0) apb_write(SBT_REG_HART_DCFG, cfg_data0);
+    if (cfg_data1 != 0) apb_write(SBT_REG_HART_DCFG + SBT_REG_HART_DCFG_STRIDE, cfg_data1);
     apb_write(SBT_REG_SYNC_PER, sync_per);
     apb_write(SBT_REG_HART_EN, HART_EN_ALL);
     if (sink_axi) begin
@@ -417,8 +424,10 @@ module tb_gls_fabric;
     if (sink_axi) read_axi_sink;
     else read_buffer;
     errors = errors + sbt_tb_pkg::error_count;
-    $display("%0d and %0d groups driven, SINK_WPTR 0x%0h, %0d core cycles",
-             g_replay[0].replay.groups_driven, g_replay[1].replay.groups_driven, wptr, cycle);
+    $display("%0d and %0d groups driven, %0d and %0d memory records, SINK_WPTR 0x%0h,",
+             g_replay[0].replay.groups_driven, g_replay[1].replay.groups_driven,
+             g_replay[0].replay.memory_driven, g_replay[1].replay.memory_driven, wptr,
+             " %0d core cycles", cycle);
     if (errors == 0) $display("PASS: gate-level fabric simulation");
     else $display("FAIL: gate-level fabric simulation, %0d errors", errors);
     $finish;
