@@ -76,7 +76,7 @@ help:
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
 	@echo "make pnr-report     sign-off table of the units of make pnr from the build folder, no flow needed"
 	@echo "make gls            gate-level replays of the encoder units and the fabric in Icarus, routed where laid out (needs FLOW_HOME)"
-	@echo "make gls-RUN        one gate-level run: gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer or gls-fabric-axi (needs FLOW_HOME)"
+	@echo "make gls-RUN        one gate-level run: gls-encoder-sv48, gls-encoder-sv39, gls-encoder-data, gls-fabric-buffer or gls-fabric-axi (needs FLOW_HOME)"
 	@echo "make clean          remove build/"
 
 # CI

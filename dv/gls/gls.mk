@@ -7,13 +7,13 @@ VVP ?= vvp
 # NETLISTS AND CELLS
 # Each run takes the routed netlist of a unit when this build folder has
 # one, and otherwise that of make synth-encoder_flat, make
-# synth-enc_front, make synth-enc_back or make synth-fabric. The
-# platform's cell models run in Icarus with only the flop delay below
-# added, since Icarus drives the delayed nets of their timing checks as
-# copies of the pins. dff.v and empty.v of the same folder are stand-ins
-# for other tools and are left out, so the physical-only cells of a routed
-# netlist get empty modules written at build time, and any other cell
-# without a model fails the build.
+# synth-enc_front, make synth-enc_data, make synth-enc_back or make
+# synth-fabric. The platform's cell models run in Icarus with only the
+# flop delay below added, since Icarus drives the delayed nets of their
+# timing checks as copies of the pins. dff.v and empty.v of the same
+# folder are stand-ins for other tools and are left out, so the
+# physical-only cells of a routed netlist get empty modules written at
+# build time, and any other cell without a model fails the build.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_SYN_RESULTS := $(BUILD_DIR)/syn/results/asap7/sbt
 GLS_ENCODER_NETLIST ?= $(GLS_SYN_RESULTS)/encoder_flat/1_2_yosys.v
@@ -45,19 +45,25 @@ GLS_MACRO_MODELS := rtl/lib/sim/fakeregfile_64x64.v rtl/lib/sim/fakeregfile_128x
 
 # ENCODER MODE
 # flat runs the flattened encoder netlist. units runs the RTL wrapper
-# sbt_encoder around netlists of its two layout units, each the routed
-# netlist of make pnr-enc_front or make pnr-enc_back when the build folder
-# has it and otherwise the synthesized one. The default is units once both
-# routed netlists are there. The fabric runs take the same two unit
-# netlists for each hart in either mode.
+# sbt_encoder around netlists of its three layout units, each the routed
+# netlist of make pnr-enc_front, make pnr-enc_data or make pnr-enc_back
+# when the build folder has it and otherwise the synthesized one. A unit
+# without either netlist fails the build, since no unit runs from its RTL.
+# The default is units once all three routed netlists are there. The
+# fabric runs take the same three unit netlists for each hart in either
+# mode.
 GLS_BLOCK_RESULTS := $(BUILD_DIR)/syn/results/asap7
 GLS_ROUTED_FRONT := $(GLS_BLOCK_RESULTS)/sbt_sbt_frontend/top2/6_final.v
+GLS_ROUTED_DATA := $(GLS_BLOCK_RESULTS)/sbt_sbt_enc_data/top2/6_final.v
 GLS_ROUTED_BACK := $(GLS_BLOCK_RESULTS)/sbt_sbt_enc_back/top2/6_final.v
 GLS_SYN_FRONT := $(GLS_SYN_RESULTS)/enc_front/1_2_yosys.v
+GLS_SYN_DATA := $(GLS_SYN_RESULTS)/enc_data/1_2_yosys.v
 GLS_SYN_BACK := $(GLS_SYN_RESULTS)/enc_back/1_2_yosys.v
-GLS_ROUTED_BOTH := $(and $(wildcard $(GLS_ROUTED_FRONT)),$(wildcard $(GLS_ROUTED_BACK)))
-GLS_ENCODER_MODE ?= $(if $(GLS_ROUTED_BOTH),units,flat)
+GLS_ROUTED_ALL := $(and $(wildcard $(GLS_ROUTED_FRONT)),$(wildcard $(GLS_ROUTED_DATA)),\
+  $(wildcard $(GLS_ROUTED_BACK)))
+GLS_ENCODER_MODE ?= $(if $(GLS_ROUTED_ALL),units,flat)
 GLS_FRONT_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_FRONT)),$(GLS_ROUTED_FRONT),$(GLS_SYN_FRONT))
+GLS_DATA_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_DATA)),$(GLS_ROUTED_DATA),$(GLS_SYN_DATA))
 GLS_BACK_SOURCE ?= $(if $(wildcard $(GLS_ROUTED_BACK)),$(GLS_ROUTED_BACK),$(GLS_SYN_BACK))
 GLS_ENCODER_LIST := rtl/sbt_encoder.f
 GLS_RTL_OF = $(shell sed -n 's/^\([^+-].*\.v\)$$/\1/p' $(1))
@@ -65,19 +71,16 @@ GLS_ENCODER_WRAPPER = $(shell grep -l '^module sbt_encoder\b' $(call GLS_RTL_OF,
 GLS_INSTANCE_OF = $(if $(GLS_ENCODER_WRAPPER),$(shell awk '$$1 == "$(1)" { print $$2 }' \
   $(GLS_ENCODER_WRAPPER)))
 GLS_FRONT_INSTANCE = $(call GLS_INSTANCE_OF,sbt_frontend)
+GLS_DATA_INSTANCE = $(call GLS_INSTANCE_OF,sbt_enc_data)
 GLS_BACK_INSTANCE = $(call GLS_INSTANCE_OF,sbt_enc_back)
 
-# DATA UNIT
-# The data unit between the front end and the back end is not a layout
-# unit of the flow, so no unit netlist holds it and it runs from its RTL.
-# Every encoder file but those of the two units is compiled, which gives
-# the wrapper, the data unit and their library modules. The reset check
-# covers only the netlists, so the data unit's flops are not in it, and
-# every result line lists the data unit as RTL.
+# Every encoder file but those of the three units is compiled, which gives
+# the wrapper and the library modules. The files of the units' own
+# submodules are compiled too and left unused.
+GLS_UNIT_MODULES := sbt_frontend sbt_enc_data sbt_enc_back
 GLS_UNIT_FILE_OF = $(shell grep -l '^module $(1)\b' $(call GLS_RTL_OF,$(GLS_ENCODER_LIST)))
-GLS_UNIT_RTL = $(call GLS_UNIT_FILE_OF,sbt_frontend) $(call GLS_UNIT_FILE_OF,sbt_enc_back)
+GLS_UNIT_RTL = $(foreach module,$(GLS_UNIT_MODULES),$(call GLS_UNIT_FILE_OF,$(module)))
 GLS_ENCODER_RTL = $(filter-out $(GLS_UNIT_RTL),$(call GLS_RTL_OF,$(GLS_ENCODER_LIST)))
-GLS_DATA_RTL = $(shell grep -l '^module sbt_enc_data\b' $(GLS_ENCODER_RTL))
 
 # NETLIST KINDS
 # A unit counts as routed only when its netlist is the routed one of this
@@ -87,8 +90,8 @@ GLS_DATA_RTL = $(shell grep -l '^module sbt_enc_data\b' $(GLS_ENCODER_RTL))
 # is laid out again, and the stamp reads finished before make pnr-UNIT has
 # run the sign-off check. Any other routed netlist is stale. A build
 # copies each netlist and records its kind, and every result line names
-# the kinds, so only a run on the three routed netlists reads as the
-# routed sign-off. The call takes the unit, the netlist, the routed
+# the kinds, so only a run on the routed netlists of every unit reads as
+# the routed sign-off. The call takes the unit, the netlist, the routed
 # netlist of the build folder and the target.
 GLS_HASH = $(PYTHON) scripts/pnr_hash.py --work $(abspath $(BUILD_DIR)/syn)
 define GLS_NETLIST_KIND
@@ -126,14 +129,23 @@ else \
 fi
 endef
 
-# The result line's account of the netlists that a build recorded.
+# The result line's account of the netlists that a build recorded, and
+# of the flops that its reset check covers.
 GLS_KINDS = $$(awk '{ printf "%s%s %s", (NR > 1 ? ", " : ""), $$1, $$2 }' $(1)/netlists.txt)
+GLS_RESET_COUNTS = $$(awk '{ printf "%s%s %s", (NR > 1 ? ", " : ""), $$1, $$2 }' $(1)/reset_counts.txt)
+
+# The data trace setting of a hart in a run's plusargs, and how many memory
+# records its drive log holds.
+GLS_DATA_OF = $$(sed -n 's/^+cfg_data$(2)=\(.*\)/HART_DCFG 0x\1/p' $(1)/hart$(2).plusargs), \
+  $$(grep -c '^M' $(1)/hart$(2).rec) memory records
 
 # REPLAY
 # The first encoder run is the fabric runs' sv48 replay with the FIFO always
-# read. The second is Sv39 with the jump from user space into the upper
-# half, BMAP 1, no cache or return stack, and stall mode, with the FIFO
-# reader holding until stall rises.
+# read and data trace off. The second is Sv39 with the jump from user space
+# into the upper half, BMAP 1, no cache or return stack, and stall mode,
+# with the FIFO reader holding until stall rises. The third is sv48 with
+# loads and stores traced through a 16-entry table, on the strided walks
+# of data_walk, with the FIFO always read.
 GLS_PROG ?= interp_switch
 GLS_CFG ?= dv/tests/cases/cfg/sv48.json
 GLS_GROUPS ?= 3000
@@ -142,6 +154,8 @@ GLS_STALL_PROG ?= sv39_upper
 GLS_STALL_CFG ?= dv/tests/cases/cfg/sv39.json
 GLS_STALL_SET ?= bmap=1 jtc=0 ras=0 stall_en=1
 GLS_STALL_GROUPS ?= 0
+GLS_DATA_PROG ?= data_walk
+GLS_DATA_SET ?= data_mode=3 data_table=16
 GLS_ENCODER_DIR = $(GLS_DIR)/encoder_$(GLS_ENCODER_MODE)
 GLS_ENCODER_TB := dv/gls/tb_gls_encoder.sv
 
@@ -150,17 +164,21 @@ GLS_FABRIC_TB := dv/gls/tb_gls_fabric.sv
 GLS_FABRIC_PROGS ?= interp_switch sort_quick
 GLS_AXI_GROUPS ?= 2000
 GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
+# Data trace settings of the fabric runs, where H. names hart H. Between
+# them the two runs take each of the three data modes and each table size.
+GLS_FABRIC_DATA_SET ?= 0.data_mode=3 0.data_table=16 1.data_mode=1 1.data_table=0
+GLS_AXI_DATA_SET ?= 0.data_mode=2 0.data_table=4 1.data_mode=3 1.data_table=8
 GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
 GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v $(GLS_UNIT_RTL),$(call GLS_RTL_OF,$(GLS_TOP_LIST)))
 GLS_AXI_SLAVE := dv/tb/common/sbt_tb_axi_slave.sv
 
-.PHONY: gls gls-encoder gls-encoder-build gls-encoder-sv48 gls-encoder-sv39 \
+.PHONY: gls gls-encoder gls-encoder-build gls-encoder-sv48 gls-encoder-sv39 gls-encoder-data \
   gls-fabric gls-fabric-build gls-fabric-buffer gls-fabric-axi
 
 gls: gls-encoder gls-fabric
 
-gls-encoder: gls-encoder-sv48 gls-encoder-sv39
+gls-encoder: gls-encoder-sv48 gls-encoder-sv39 gls-encoder-data
 
 gls-fabric: gls-fabric-buffer gls-fabric-axi
 
@@ -170,13 +188,16 @@ GLS_CELL_CHECK = test -n "$(GLS_CELL_MODELS)" -a -n "$(GLS_SEQ_LIBERTY)" \
   || { echo "FAIL: no single sequential cell model file under $(GLS_PLATFORM)"; exit 1; }
 GLS_WRAPPER_CHECK = test -n "$(GLS_ENCODER_WRAPPER)" \
   || { echo "FAIL: no sbt_encoder in $(GLS_ENCODER_LIST)"; exit 1; }; \
-  test -n "$(GLS_FRONT_INSTANCE)" -a -n "$(GLS_BACK_INSTANCE)" \
-  || { echo "FAIL: no instance of sbt_frontend and sbt_enc_back in $(GLS_ENCODER_WRAPPER)"; exit 1; }; \
-  test $(words $(GLS_UNIT_RTL)) -eq 2 -a $(words $(GLS_DATA_RTL)) -eq 1 \
-  || { echo "FAIL: no single file of sbt_frontend, sbt_enc_back and sbt_enc_data in $(GLS_ENCODER_LIST)"; exit 1; }
+  test $(words $(GLS_FRONT_INSTANCE)) -eq 1 -a $(words $(GLS_DATA_INSTANCE)) -eq 1 \
+    -a $(words $(GLS_BACK_INSTANCE)) -eq 1 \
+  || { echo "FAIL: no single instance of each of $(GLS_UNIT_MODULES) in $(GLS_ENCODER_WRAPPER)"; exit 1; }; \
+  test $(words $(GLS_UNIT_RTL)) -eq 3 \
+  || { echo "FAIL: no single file of each of $(GLS_UNIT_MODULES) in $(GLS_ENCODER_LIST)"; exit 1; }
 
 # ENCODER BUILD
-# The reset check covers the flops of both units in units mode.
+# The reset check covers the flops of all three units in units mode. The
+# flattened netlist keeps each unit's instance name at the head of its
+# flops' names, which gives the counts of each unit in flat mode.
 gls-encoder-build: flow-home
 	@$(GLS_CELL_CHECK)
 	@rm -rf $(GLS_ENCODER_DIR)
@@ -186,38 +207,40 @@ gls-encoder-build: flow-home
 	flat) \
 	  test -s "$(GLS_ENCODER_NETLIST)" \
 	    || { echo "FAIL: no encoder netlist $(GLS_ENCODER_NETLIST) (make synth-encoder_flat)"; exit 1; }; \
-	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_BOTH),(set by GLS_ENCODER_MODE),(the build folder lacks the routed netlist of a unit))," \
+	  echo "gls-encoder: flat mode $(if $(GLS_ROUTED_ALL),(set by GLS_ENCODER_MODE),(the build folder lacks the routed netlist of a unit))," \
 	    "encoder netlist $(GLS_ENCODER_NETLIST)"; \
 	  case $(GLS_ENCODER_NETLIST) in \
 	  */1_2_yosys.v) kind=synthesized;; \
 	  *) kind=substitute;; \
 	  esac; \
 	  echo "encoder_flat $$kind $(GLS_ENCODER_NETLIST)" > $(GLS_ENCODER_DIR)/netlists.txt; \
-	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; rtl=;; \
+	  netlists="$(GLS_ENCODER_NETLIST)"; scopes=dut; names=encoder_flat; rtl=; \
+	  split="--split $(GLS_FRONT_INSTANCE)=enc_front $(GLS_DATA_INSTANCE)=enc_data $(GLS_BACK_INSTANCE)=enc_back";; \
 	units) \
-	  netlists=; \
-	  for unit in front:enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
-	    back:enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK); do \
-	    name=$${unit%%:*}; rest=$${unit#*:}; layout=$${rest%%:*}; rest=$${rest#*:}; \
-	    $(call GLS_NETLIST_KIND,$$layout,$${rest%%:*},$${rest#*:},gls-encoder); \
-	    test -s $$source || { echo "FAIL: no unit netlist $$source (make synth-units)"; exit 1; }; \
-	    cp $$source $(GLS_ENCODER_DIR)/$$name.v; \
-	    echo "$$layout $$kind $$source" >> $(GLS_ENCODER_DIR)/netlists.txt; \
-	    echo "gls-encoder: units mode, $$name end from the $$kind netlist $$source"; \
-	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$name.v"; \
-	  done; \
 	  $(GLS_WRAPPER_CHECK); \
-	  echo "enc_data rtl $(GLS_DATA_RTL)" >> $(GLS_ENCODER_DIR)/netlists.txt; \
-	  echo "gls-encoder: units mode, data unit from its RTL $(GLS_DATA_RTL)"; \
-	  $(PYTHON) dv/gls/gls_clocks.py --netlist enc_front=$(GLS_ENCODER_DIR)/front.v \
-	    enc_back=$(GLS_ENCODER_DIR)/back.v || exit 1; \
-	  scopes="dut.$(GLS_FRONT_INSTANCE) dut.$(GLS_BACK_INSTANCE)"; rtl="$(GLS_ENCODER_RTL)";; \
+	  netlists=; names=; \
+	  for unit in enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
+	    enc_data:$(GLS_DATA_SOURCE):$(GLS_ROUTED_DATA) \
+	    enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK); do \
+	    layout=$${unit%%:*}; rest=$${unit#*:}; \
+	    $(call GLS_NETLIST_KIND,$$layout,$${rest%%:*},$${rest#*:},gls-encoder); \
+	    test -s $$source || { echo "FAIL: no $$layout netlist $$source (make synth-$$layout)"; exit 1; }; \
+	    cp $$source $(GLS_ENCODER_DIR)/$$layout.v; \
+	    echo "$$layout $$kind $$source" >> $(GLS_ENCODER_DIR)/netlists.txt; \
+	    echo "gls-encoder: units mode, $$layout from the $$kind netlist $$source"; \
+	    netlists="$$netlists $(GLS_ENCODER_DIR)/$$layout.v"; names="$$names $$layout"; \
+	  done; \
+	  $(PYTHON) dv/gls/gls_clocks.py \
+	    --netlist $(foreach unit,enc_front enc_data enc_back,$(unit)=$(GLS_ENCODER_DIR)/$(unit).v) || exit 1; \
+	  scopes="$(addprefix dut.,$(GLS_FRONT_INSTANCE) $(GLS_DATA_INSTANCE) $(GLS_BACK_INSTANCE))"; \
+	  rtl="$(GLS_ENCODER_RTL)"; split=;; \
 	*) echo "FAIL: GLS_ENCODER_MODE must be flat or units"; exit 1;; \
 	esac; \
 	$(PYTHON) dv/gls/gls_cells.py --models $(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) --netlist $$netlists \
 	  -o $(GLS_ENCODER_DIR)/physical_cells.v || exit 1; \
 	$(call GLS_FLOP_MODELS,$(GLS_ENCODER_DIR)); \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) --netlist $$netlists --scope $$scopes \
+	  --name $$names $$split --counts $(GLS_ENCODER_DIR)/reset_counts.txt \
 	  -o $(GLS_ENCODER_DIR)/reset_flops.svh || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_ENCODER_DIR) -s tb_gls_encoder -o $(GLS_ENCODER_DIR)/tb.vvp \
 	  $(GLS_ENCODER_TB) dv/gls/sbt_gls_replay.sv $(GLS_COMB_MODELS) $(GLS_ENCODER_DIR)/seq_cells.v \
@@ -255,7 +278,9 @@ define GLS_ENCODER_RUN
 	$(PYTHON) dv/tb/common/expect_mismatch.py $$run/changed.cmd > $$run/changed.log 2>&1 \
 	  || { cat $$run/changed.log; echo "FAIL: gls-encoder $(1) compare passed a changed byte"; exit 1; }; \
 	echo "PASS: gls-encoder $(1) ($(GLS_ENCODER_MODE): $(call GLS_KINDS,$(GLS_ENCODER_DIR)))," \
-	  "$$(grep -c '^G' $$run/hart0.drv) groups of $(2), simulation $$((simulated - start)) s, changed byte found"
+	  "$$(grep -c '^G' $$run/hart0.drv) groups of $(2), $(call GLS_DATA_OF,$$run,0)," \
+	  "reset flops $(call GLS_RESET_COUNTS,$(GLS_ENCODER_DIR)), simulation $$((simulated - start)) s," \
+	  "changed byte found"
 endef
 
 gls-encoder-sv48: gls-encoder-build $(TB_DIR)/retire/$(GLS_PROG).rt
@@ -264,20 +289,26 @@ gls-encoder-sv48: gls-encoder-build $(TB_DIR)/retire/$(GLS_PROG).rt
 gls-encoder-sv39: gls-encoder-build $(TB_DIR)/retire/$(GLS_STALL_PROG).rt
 	$(call GLS_ENCODER_RUN,sv39_stall,$(GLS_STALL_PROG),$(GLS_STALL_CFG),$(GLS_STALL_SET),$(GLS_STALL_GROUPS),+fifo_hold)
 
+gls-encoder-data: gls-encoder-build $(TB_DIR)/retire/$(GLS_DATA_PROG).rt
+	$(call GLS_ENCODER_RUN,data,$(GLS_DATA_PROG),$(GLS_CFG),$(GLS_DATA_SET),$(GLS_GROUPS),)
+
 # FABRIC BUILD
 # The fabric netlist is sbt_fabric synthesized at two harts, so it takes no
 # parameters. A copy of sbt_top without the parameter override of u_fabric
 # joins it to the two encoders, each the RTL wrapper sbt_encoder around the
 # unit netlists that the units mode takes, and the bench builds sbt_top at
-# two harts. The reset check covers the fabric and all four unit instances.
-# The build prints the clock tree levels of each unit.
+# two harts. The reset check covers the fabric and all six unit instances,
+# and its counts add up both harts. The build prints the clock tree levels
+# of each unit.
 # Icarus evaluates $isunknown of a concatenation wrongly, so the AXI memory
 # model is compiled from a copy that tests the reduction XOR instead.
 GLS_FABRIC_UNITS = enc_front:$(GLS_FRONT_SOURCE):$(GLS_ROUTED_FRONT) \
-  enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK) fabric:$(GLS_FABRIC_NETLIST):$(GLS_ROUTED_FABRIC)
-GLS_FABRIC_NETLISTS = $(addprefix $(GLS_FABRIC_DIR)/,fabric.v enc_front.v enc_back.v)
-GLS_FABRIC_SCOPES = dut.u_fabric $(foreach hart,0 1,\
-  dut.g_hart[$(hart)].u_encoder.$(GLS_FRONT_INSTANCE) dut.g_hart[$(hart)].u_encoder.$(GLS_BACK_INSTANCE))
+  enc_data:$(GLS_DATA_SOURCE):$(GLS_ROUTED_DATA) enc_back:$(GLS_BACK_SOURCE):$(GLS_ROUTED_BACK) \
+  fabric:$(GLS_FABRIC_NETLIST):$(GLS_ROUTED_FABRIC)
+GLS_FABRIC_ENCODER_UNITS := enc_front enc_data enc_back
+GLS_FABRIC_NETLISTS = $(addprefix $(GLS_FABRIC_DIR)/,fabric.v $(addsuffix .v,$(GLS_FABRIC_ENCODER_UNITS)))
+GLS_FABRIC_SCOPES = dut.u_fabric $(foreach hart,0 1,$(foreach instance,$(GLS_FRONT_INSTANCE) \
+  $(GLS_DATA_INSTANCE) $(GLS_BACK_INSTANCE),dut.g_hart[$(hart)].u_encoder.$(instance)))
 
 gls-fabric-build: flow-home
 	@$(GLS_CELL_CHECK)
@@ -293,10 +324,8 @@ gls-fabric-build: flow-home
 	  echo "$$name $$kind $$source" >> $(GLS_FABRIC_DIR)/netlists.txt; \
 	  echo "gls-fabric: $$name from the $$kind netlist $$source"; \
 	done; \
-	echo "enc_data rtl $(GLS_DATA_RTL)" >> $(GLS_FABRIC_DIR)/netlists.txt; \
-	echo "gls-fabric: enc_data from its RTL $(GLS_DATA_RTL)"; \
 	$(PYTHON) dv/gls/gls_clocks.py \
-	  --netlist $(foreach unit,enc_front enc_back fabric,$(unit)=$(GLS_FABRIC_DIR)/$(unit).v) || exit 1; \
+	  --netlist $(foreach unit,$(GLS_FABRIC_ENCODER_UNITS) fabric,$(unit)=$(GLS_FABRIC_DIR)/$(unit).v) || exit 1; \
 	sed -e '/^ *sbt_fabric #($$/,/^ *) u_fabric ($$/c\  sbt_fabric u_fabric (' rtl/sbt_top.v \
 	  > $(GLS_FABRIC_DIR)/sbt_top_gls.v; \
 	grep -q '^  sbt_fabric u_fabric ($$' $(GLS_FABRIC_DIR)/sbt_top_gls.v \
@@ -310,8 +339,9 @@ gls-fabric-build: flow-home
 	  --netlist $(GLS_FABRIC_NETLISTS) -o $(GLS_FABRIC_DIR)/physical_cells.v || exit 1; \
 	$(call GLS_FLOP_MODELS,$(GLS_FABRIC_DIR)); \
 	$(PYTHON) dv/gls/gls_flops.py --liberty $(GLS_SEQ_LIBERTY) \
-	  --netlist $(GLS_FABRIC_DIR)/fabric.v $(foreach hart,0 1,$(wordlist 2,3,$(GLS_FABRIC_NETLISTS))) \
-	  --scope $(GLS_FABRIC_SCOPES) -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
+	  --netlist $(GLS_FABRIC_DIR)/fabric.v $(foreach hart,0 1,$(wordlist 2,4,$(GLS_FABRIC_NETLISTS))) \
+	  --scope $(GLS_FABRIC_SCOPES) --name fabric $(foreach hart,0 1,$(GLS_FABRIC_ENCODER_UNITS)) \
+	  --counts $(GLS_FABRIC_DIR)/reset_counts.txt -o $(GLS_FABRIC_DIR)/reset_flops.svh || exit 1; \
 	$(IVERILOG) -g2012 -Irtl/include -Idv/gls -I$(GLS_FABRIC_DIR) -s tb_gls_fabric -o $(GLS_FABRIC_DIR)/tb.vvp \
 	  dv/gls/sbt_gls_tb_pkg.sv $(GLS_FABRIC_DIR)/sbt_tb_axi_slave.sv $(GLS_FABRIC_TB) \
 	  dv/gls/sbt_gls_replay.sv $(GLS_TOP_RTL) $(GLS_FABRIC_DIR)/sbt_top_gls.v \
@@ -373,17 +403,19 @@ define GLS_FABRIC_RUN
 	echo "gls-fabric $(1): streams match the model, changed byte found, simulation" \
 	  "$$((simulated - start)) s"; \
 	test $$simulation = pass || exit 1; \
-	if [ "$$(awk '$$2 == "routed"' $(GLS_FABRIC_DIR)/netlists.txt | wc -l)" -eq 3 ]; then \
-	  echo "PASS: gls-fabric $(1) on the routed netlists of enc_front, enc_back and fabric," \
-	    "$(2) groups a hart of $(GLS_FABRIC_PROGS)"; \
+	data="hart 0 $(call GLS_DATA_OF,$$run,0), hart 1 $(call GLS_DATA_OF,$$run,1)"; \
+	flops="reset flops $(call GLS_RESET_COUNTS,$(GLS_FABRIC_DIR)) over both harts"; \
+	if [ "$$(awk '$$2 == "routed"' $(GLS_FABRIC_DIR)/netlists.txt | wc -l)" -eq 4 ]; then \
+	  echo "PASS: gls-fabric $(1) on the routed netlists of enc_front, enc_data, enc_back and fabric," \
+	    "$(2) groups a hart of $(GLS_FABRIC_PROGS), $$data, $$flops"; \
 	else \
 	  echo "PASS: gls-fabric $(1) ($(call GLS_KINDS,$(GLS_FABRIC_DIR)), so not the routed sign-off)," \
-	    "$(2) groups a hart of $(GLS_FABRIC_PROGS)"; \
+	    "$(2) groups a hart of $(GLS_FABRIC_PROGS), $$data, $$flops"; \
 	fi
 endef
 
 gls-fabric-buffer: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
-	$(call GLS_FABRIC_RUN,buffer,$(GLS_GROUPS),,,)
+	$(call GLS_FABRIC_RUN,buffer,$(GLS_GROUPS),,$(GLS_FABRIC_DATA_SET),)
 
 # W is ready 70% of cycles, responses take 100 to 400 fabric cycles, and
 # burst GLS_AXI_ERROR_BACK from the end of the session returns SLVERR.
@@ -391,4 +423,4 @@ gls-fabric-buffer: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .r
 # sv48, so the session writes enough bursts for some to be in flight at
 # the error.
 gls-fabric-axi: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
-	$(call GLS_FABRIC_RUN,axi,$(GLS_AXI_GROUPS),+sink_axi,$(GLS_AXI_SET),$(GLS_AXI_ERROR_BACK))
+	$(call GLS_FABRIC_RUN,axi,$(GLS_AXI_GROUPS),+sink_axi,$(GLS_AXI_SET) $(GLS_AXI_DATA_SET),$(GLS_AXI_ERROR_BACK))
