@@ -162,6 +162,9 @@ GLS_ENCODER_TB := dv/gls/tb_gls_encoder.sv
 GLS_FABRIC_DIR := $(GLS_DIR)/fabric
 GLS_FABRIC_TB := dv/gls/tb_gls_fabric.sv
 GLS_FABRIC_PROGS ?= interp_switch sort_quick
+# The buffer run reads the sink back over APB a word at a time, which
+# takes most of its time, so with data trace it replays fewer groups.
+GLS_BUFFER_GROUPS ?= 1000
 GLS_AXI_GROUPS ?= 2000
 GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
 # Data trace settings of the fabric runs, where H. names hart H. Between
@@ -415,7 +418,7 @@ define GLS_FABRIC_RUN
 endef
 
 gls-fabric-buffer: gls-fabric-build $(addprefix $(TB_DIR)/retire/,$(addsuffix .rt,$(GLS_FABRIC_PROGS)))
-	$(call GLS_FABRIC_RUN,buffer,$(GLS_GROUPS),,$(GLS_FABRIC_DATA_SET),)
+	$(call GLS_FABRIC_RUN,buffer,$(GLS_BUFFER_GROUPS),,$(GLS_FABRIC_DATA_SET),)
 
 # W is ready 70% of cycles, responses take 100 to 400 fabric cycles, and
 # burst GLS_AXI_ERROR_BACK from the end of the session returns SLVERR.
