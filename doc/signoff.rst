@@ -583,11 +583,25 @@ passes on the present tree.
      - pass
 
 The last three rows take back only ``sbt_enc_fifo.v``, whose enable
-handshake then waits for the FIFO to be read out. With the handshake
-paced by the acknowledge alone, ``reenable_full_queues`` (seeds 321 to
-326) still finds a hart disabled while its encoder owes more bytes than
-its FIFO has free, whose SYNC of reason enable comes 3,764 to 13,154 core
-cycles after the windows (Known issues of the README).
+handshake then waits for the FIFO to be read out. The handshake now waits
+only for the front end to stop (``enc_idle_front``), so the queued entries
+of the earlier session no longer hold back the enable either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - test
+     - with the handshake waiting for ``enc_idle``
+     - with ``enc_idle_front``
+   * - reenable_full_queues, seed 321
+     - hart 7's SYNC of reason enable 7,090 core cycles after the enable
+       windows, 7,089 groups not traced
+     - pass (seeds 321 to 326)
+   * - reenable_stall_backlog, seeds 1 to 6 and 341
+     - SYNC 1,147 to 1,368 core cycles after the windows, against the
+       test's bound of 400
+     - pass (seeds 1, 2 and 341)
 
 Tests of a planted register fault
 ---------------------------------
