@@ -170,7 +170,10 @@ GLS_AXI_SET ?= bmap=1 jtc=0 ras=0
 # Data trace settings of the fabric runs, where H. names hart H. Between
 # them the two runs take each of the three data modes and each table size.
 GLS_FABRIC_DATA_SET ?= 0.data_mode=3 0.data_table=16 1.data_mode=1 1.data_table=0
-GLS_AXI_DATA_SET ?= 0.data_mode=2 0.data_table=4 1.data_mode=3 1.data_table=8
+# The AXI run traces stores alone, because at BMAP 1 with loads traced the
+# back end falls behind the retire rate and drops groups, which the drive
+# logs do not allow for.
+GLS_AXI_DATA_SET ?= 0.data_mode=2 0.data_table=4 1.data_mode=2 1.data_table=8
 GLS_AXI_ERROR_BACK ?= 8
 GLS_TOP_LIST := rtl/sbt_top.f
 GLS_TOP_RTL = $(filter-out rtl/fabric/% rtl/sbt_top.v $(GLS_UNIT_RTL),$(call GLS_RTL_OF,$(GLS_TOP_LIST)))
