@@ -412,18 +412,21 @@ four items a cycle need.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the encoder alone on two replays. The first is sv48 with
-the FIFO always read. The second is the sv39_upper program at VA 39, BMAP
-1, no cache or return stack, in stall mode, where the FIFO reader holds
-until stall rises and the core model honours stall. It then runs the
-two-hart build with the fabric netlist and, for both harts, the encoder as
-its two unit netlists inside the RTL wrapper ``sbt_encoder``, with the
-data unit (``sbt_enc_data``), which has no layout unit, from its RTL,
-twice:
-through the on-chip buffer, and through the AXI writer with W ready gaps,
-random response latency and one SLVERR, checking STATUS.ERR, ERR_ADDR,
-SINK_WPTR and SINK_IPTR. Both benches tie the memory record ports low, so
-no run exercises data trace.
+``make gls`` runs the encoder alone on three replays. The first is sv48
+with the FIFO always read and data trace off. The second is the sv39_upper
+program at VA 39, BMAP 1, no cache or return stack, in stall mode, where
+the FIFO reader holds until stall rises and the core model honours stall.
+The third is data_walk at sv48 with loads and stores traced through a
+16-entry table and the FIFO always read. It then runs the two-hart build
+with the fabric netlist and, for both harts, the encoder as its three unit
+netlists inside the RTL wrapper ``sbt_encoder``, twice. The buffer run
+replays 1,000 groups a hart, with hart 0 tracing loads and stores through
+a 16-entry table and hart 1 loads with no table. The AXI run has W ready
+gaps, random response latency and one SLVERR, checks STATUS.ERR,
+ERR_ADDR, SINK_WPTR and SINK_IPTR, and traces stores on both harts through
+tables of 4 and 8 entries. Between them the fabric runs take every data
+mode and table size. No encoder unit runs from its RTL, and a unit
+without a netlist fails the build.
 
 No netlist is committed, so a gate-level run takes each netlist from the
 build folder. A netlist counts as routed only when it is the final
@@ -434,7 +437,7 @@ and counted as stale, and the synthesized netlist is taken only where the
 build folder holds no routed one. The result line names the kind of each
 netlist, and a fabric run's line says when it is not the routed
 sign-off. The sign-off needs the two fabric runs on the routed
-netlists of all three units.
+netlists of all four units.
 
 The runs use Icarus from X with the platform's own cell models, because
 Icarus drives the delayed nets of their timing checks as copies of the
