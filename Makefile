@@ -439,11 +439,11 @@ synth: flow-home
 # The encoder's unit sizes come from the netlist with its units kept and
 # its timing from the flattened one.
 synth-encoder: flow-home
-	$(FLOW_MAKE) SBT_UNIT=encoder synth
-	$(FLOW_MAKE) SBT_UNIT=encoder_flat synth
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=encoder synth)
+	($(PNR_SHARED) && $(FLOW_MAKE) SBT_UNIT=encoder_flat synth)
 	@$(call FLOW_TIMES,encoder/1_*.log encoder_flat/1_*.log)
-	@($(call FLOW_CHECK,encoder,synth)); sizes=$$?; \
-	  ($(call FLOW_CHECK,encoder_flat,synth)) && exit $$sizes
+	@($(PNR_SHARED) && $(call FLOW_CHECK,encoder,synth)); sizes=$$?; \
+	  ($(PNR_SHARED) && $(call FLOW_CHECK,encoder_flat,synth)) && exit $$sizes
 
 # One unit alone, for a quicker timing figure than the full size.
 synth-%: flow-home
@@ -515,10 +515,10 @@ PNR_FINISH = folder=$$($(PNR_HASH) --folder $(1)) && test -n "$$folder" && read 
 # and the other steps take a few GB each. make pnr therefore runs the
 # units side by side under one lock file: each flow stage and each check
 # holds it shared, and a unit's detailed route holds it alone, so while a
-# router runs no other step does. The steps of make synth and make
-# synth-UNIT hold it shared as well. The lock belongs to the build folder,
-# so runs in other folders and other programs are not held back by it.
-# A router first takes the gate, which
+# router runs no other step does. The steps of make synth, make
+# synth-encoder and make synth-UNIT hold it shared as well. The lock
+# belongs to the build folder, so runs in other folders and other
+# programs are not held back by it. A router first takes the gate, which
 # every shared holder passes through, so that new steps wait behind it
 # instead of keeping it out. The router's threads are PNR_ROUTE_JOBS, at
 # which the routers' peak memory was measured.
