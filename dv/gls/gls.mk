@@ -125,7 +125,11 @@ else \
   */1_2_yosys.v) kind=synthesized;; \
   *) kind=substitute;; \
   esac; \
-  echo "$(4): no routed $$unit netlist $$routed, so the run falls back to the $$kind netlist $$source"; \
+  if [ -s $$source ]; then \
+    echo "$(4): no routed $$unit netlist $$routed, so the run falls back to the $$kind netlist $$source"; \
+  else \
+    echo "$(4): no routed $$unit netlist $$routed, and no $$kind netlist $$source either"; \
+  fi; \
 fi
 endef
 
