@@ -67,10 +67,10 @@ help:
 	@echo "make cells          generic Yosys cell count of each encoder unit"
 	@echo "make synth          full-size synthesis and timing (needs FLOW_HOME)"
 	@echo "make synth-encoder  one encoder mapped with its units kept and flattened (needs FLOW_HOME)"
-	@echo "make synth-units    synthesis and timing of the two encoder layout units (needs FLOW_HOME)"
-	@echo "make synth-UNIT     synthesis and timing of one unit: enc_front, enc_back or fabric (needs FLOW_HOME)"
-	@echo "make pnr            layout of the two-hart build unit by unit: enc_front, enc_back, fabric (needs FLOW_HOME)"
-	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_back or fabric (needs FLOW_HOME)"
+	@echo "make synth-units    synthesis and timing of the three encoder layout units (needs FLOW_HOME)"
+	@echo "make synth-UNIT     synthesis and timing of one unit: enc_front, enc_data, enc_back or fabric (needs FLOW_HOME)"
+	@echo "make pnr            layout of the two-hart build unit by unit: enc_back, enc_front, enc_data, fabric (needs FLOW_HOME)"
+	@echo "make pnr-UNIT       layout of one unit alone: enc_front, enc_data, enc_back or fabric (needs FLOW_HOME)"
 	@echo "make pnr-top2       the two-hart build joined through BLOCKS, reusing finished unit runs of the same hash (needs FLOW_HOME)"
 	@echo "make pnr-link       two-hart build through the parent's floorplan, a quick link check (needs FLOW_HOME)"
 	@echo "make pnr-check      sign-off check of UNIT at STAGE (final unless given), also of a stopped run (needs FLOW_HOME)"
@@ -466,8 +466,8 @@ enc_back_BLOCK := sbt_enc_back
 synth-units: synth-enc_front synth-enc_data synth-enc_back
 
 # TWO-HART BUILD
-# make pnr-top2 lays out sbt_top at two harts with each hart's front end
-# and back end as hardened blocks. The parent's config sits beside the
+# make pnr-top2 lays out sbt_top at two harts with each hart's three
+# encoder units as hardened blocks. The parent's config sits beside the
 # block configs because that is where the flow's block rule looks for them.
 TOP2_CONFIG := syn/blocks/config.mk
 TOP2_BLOCKS := sbt_frontend sbt_enc_data sbt_enc_back

@@ -245,7 +245,7 @@ flow files and the stock flow.
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
-     - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded at 0.5 to 2 and bounded over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
+     - Each proof encodes its range exactly with a tick-ratio monitor. The FIFO proof is unbounded both at 0.5 to 2 and over 0.4 to 2.5, and the timestamp, trigger and overflow count crossings have proofs of their own.
      - make formal (formal-fifo-prove, formal-fifo-wide, formal-timebase-prove, formal-pulse-prove, formal-count-resets)
      - proved with the bounds of the interface specification
 

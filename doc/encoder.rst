@@ -565,12 +565,12 @@ for example). Its slacks are printed for reference only.
 ``make synth-encoder`` therefore also maps the same encoder flattened (the
 ``encoder_flat`` variant) and judges the timing there. That netlist is the
 one that ``make synth`` uses and the one that ``make gls`` simulates
-unless the build folder holds both encoder units' routed netlists.
-``make pnr`` does not use it. Each encoder unit is synthesized from the
-RTL in its own block run (``sbt_frontend`` and ``sbt_enc_back``,
-flattened, with the boundary delays of the SDC), and the two-hart parent
-is synthesized from the RTL with those two modules as blackboxes (Layout
-below).
+unless the build folder holds the routed netlists of all three encoder
+units. ``make pnr`` does not use it. Each encoder unit is synthesized
+from the RTL in its own block run (``sbt_frontend``, ``sbt_enc_data`` and
+``sbt_enc_back``, flattened, with the boundary delays of the SDC), and the
+two-hart parent is synthesized from the RTL with those three modules as
+blackboxes (Layout below).
 
 ``make synth`` builds the full-size block from three flow variants:
 
@@ -613,9 +613,10 @@ The two-hart build is laid out unit by unit from one config and one SDC.
   lay out one encoder unit each from the block config that the parent's
   block rule reads, with the rule's own goal (``generate_abstract``). That
   single run is the unit's sign-off and also the block that the parent
-  uses. The front end's block config only overrides the unit name and
-  includes the shared block settings below. The data unit's and the back
-  end's also set their own floorplans (Floorplan below).
+  uses. Each block config overrides the unit name, includes the common
+  block settings below and repairs hold to 20 ps before routing. The data
+  unit's and the back end's also set their own floorplans (Floorplan
+  below).
 * ``make pnr-fabric`` lays out the fabric side at two harts and 16 KB from
   the main config.
 
