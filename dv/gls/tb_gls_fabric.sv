@@ -74,25 +74,25 @@ module tb_gls_fabric;
       sbt_gls_replay #(
           .HART(hart)
       ) replay (
-          .clk       (clk_core),
-          .cycle     (cycle),
+          .clk(clk_core),
+          .cycle(cycle),
           .time_count(time_binary),
-          .stall     (stall[hart]),
-          .rt_valid  (rt_valid[hart*SBT_LANES+:SBT_LANES]),
-          .rt_start  (rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
-          .rt_count  (rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
-          .rt_size   (rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
-          .rt_kind   (rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
-          .rt_taken  (rt_taken[hart*SBT_LANES+:SBT_LANES]),
-          .rt_target (rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
-          .rt_priv   (rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
+          .stall(stall[hart]),
+          .rt_valid(rt_valid[hart*SBT_LANES+:SBT_LANES]),
+          .rt_start(rt_start[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_count(rt_count[hart*SBT_LANES*SBT_COUNT_W+:SBT_LANES*SBT_COUNT_W]),
+          .rt_size(rt_size[hart*SBT_LANES*SBT_SIZE_W+:SBT_LANES*SBT_SIZE_W]),
+          .rt_kind(rt_kind[hart*SBT_LANES*SBT_KIND_W+:SBT_LANES*SBT_KIND_W]),
+          .rt_taken(rt_taken[hart*SBT_LANES+:SBT_LANES]),
+          .rt_target(rt_target[hart*SBT_LANES*SBT_ADDR_W+:SBT_LANES*SBT_ADDR_W]),
+          .rt_priv(rt_priv[hart*SBT_LANES*SBT_PRIV_W+:SBT_LANES*SBT_PRIV_W]),
           .rt_context(rt_context[hart*SBT_LANES*SBT_CTX_W+:SBT_LANES*SBT_CTX_W]),
-          .rt_cause  (rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
-          .mr_valid  (mr_valid[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
-          .mr_block  (mr_block[hart*SBT_MEM_LANES*SBT_MEM_BLOCK_W+:SBT_MEM_LANES*SBT_MEM_BLOCK_W]),
+          .rt_cause(rt_cause[hart*SBT_LANES*SBT_CAUSE_W+:SBT_LANES*SBT_CAUSE_W]),
+          .mr_valid(mr_valid[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_block(mr_block[hart*SBT_MEM_LANES*SBT_MEM_BLOCK_W+:SBT_MEM_LANES*SBT_MEM_BLOCK_W]),
           .mr_offset (mr_offset[hart*SBT_MEM_LANES*SBT_MEM_OFFSET_W+:SBT_MEM_LANES*SBT_MEM_OFFSET_W]),
-          .mr_store  (mr_store[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
-          .mr_addr   (mr_addr[hart*SBT_MEM_LANES*SBT_ADDR_W+:SBT_MEM_LANES*SBT_ADDR_W])
+          .mr_store(mr_store[hart*SBT_MEM_LANES+:SBT_MEM_LANES]),
+          .mr_addr(mr_addr[hart*SBT_MEM_LANES*SBT_ADDR_W+:SBT_MEM_LANES*SBT_ADDR_W])
       );
     end
   endgenerate
