@@ -87,7 +87,7 @@ First review
      - medium
      - Compare one stage ahead of the insert loop and correct with the previous group's inserts and evictions.
      - make synth-encoder
-     - met, flattened encoder +271.4 ps of setup slack at the slow corner before placement in this tree's make synth-encoder (+5.6 ps in the first build)
+     - met. In this tree's make synth-encoder the three worst clk_core endpoints of the flattened encoder, +249.3 to +264.0 ps at the slow corner before placement, are all in the front end, so the cache keeps more (+5.6 ps in the first build)
    * - R11
      - A syscall costs about 30 bytes, so the 0.8 bits per instruction target was at risk.
      - medium
@@ -175,7 +175,7 @@ same way before the RTL was changed.
      - high
      - A 206-bit main entry of lane control, two target slots and the first map, a barrier queue of 189-bit payloads, both in register-file macros, stages that register only what later stages read, a former that builds one pass at a time and a return stack that reads only the top two entries.
      - make synth-encoder, make synth
-     - not met. This tree's make synth-encoder gives 140,331 cells flattened and 143,973 with the units kept against 120,000, and the return stack (15,338 against 15,000), the data compressor (37,794 against 30,000) and the data unit (45,703 against 30,000) are over their budgets (known issues). make synth synthesizes the full size, but its check did not finish on this tree (known issues). Release 1.0 had 77,198 instances flattened and 81,536 cells with the units kept, with only the return stack over its budget
+     - met flattened, not met with the units kept. This tree's make synth-encoder gives 118,643 cells flattened and 123,992 with the units kept against 120,000, and the return stack (15,330 against 15,000) is over its budget (known issues). The data unit (24,955 against 30,000) is within its own. make synth times the full size with 118,643 cells in each encoder. Release 1.0 had 77,198 instances flattened and 81,536 cells with the units kept, with only the return stack over its budget
    * - R14
      - In the largest group a TRAP's epc must be compressed against the address of a context SYNC earlier in the same group, and an indirect target against the TRAP's handler, but those addresses lived only in barrier entries that the former read two stages after the compressor.
      - high
@@ -229,7 +229,7 @@ flow files and the stock flow.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
      - make synth-units, make synth-fabric, unit-backend, unit-queues, unit-frontend, make pnr-top2
-     - met in synthesis in the front end (+300.2 ps, make synth-enc_front). The back end keeps +99.6 ps (make synth-enc_back), under the 250 ps margin, from dp_push into its data packet count (known issues). The FIFO's write valid kept +337.7 ps in release 1.0's make synth-fabric and has not been read on this tree. The unit benches pass. The joined check, make pnr-top2, not run (known issues)
+     - met in synthesis in the front end (+260.6 ps, make synth-enc_front). The back end keeps +99.6 ps (make synth-enc_back), from dp_push into its data packet count, and the data unit +152.1 ps (make synth-enc_data), from dp_take into the compressor's credit count, both under the 250 ps margin (known issues). The FIFO's write valid kept +337.7 ps in release 1.0's make synth-fabric and has not been read on this tree. The unit benches pass. The joined check, make pnr-top2, not run (known issues)
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
@@ -338,7 +338,7 @@ with the change and the run that now covers it.
      - medium
      - The byte count of a pass is summed as a short tree of terms that each depend on few pass bits, with the map bytes from a table by map count, instead of adding the candidate lengths.
      - make synth-encoder, unit-former, unit-backend and every encoder test of the CI list
-     - met (+271.4 ps in this tree's make synth-encoder) and passing
+     - met and passing. In this tree's make synth-encoder the three worst clk_core endpoints of the flattened encoder (+249.3 to +264.0 ps) are all in the front end, so this path keeps more. With the units kept it is that netlist's worst path, at +194.3 ps
 
 Review of the layout constraints and FIFO write power
 -----------------------------------------------------

@@ -272,7 +272,11 @@ Synthesis before placement
 Slacks are at the slow corner (WC) and the fast corner (BC), with
 clk_core at 1.667 ns and clk_fabric at 2.5 ns. Every path before
 placement must keep 15% of its period (250 ps in clk_core, 375 ps in
-clk_fabric) as a margin for layout.
+clk_fabric) as a margin for layout. Every row below was run on the
+present tree, in the build folder of its ``make pnr`` run, beside the
+layouts' first steps. Cells are ASAP7 cells without the macros, and the
+clk_fabric rows of ``make synth-fabric`` leave out the gray ports, which
+are given below.
 
 .. list-table::
    :header-rows: 1
@@ -285,89 +289,90 @@ clk_fabric) as a margin for layout.
      - hold WC
      - hold BC
    * - ``make synth``, clk_core
-     - 1,189,719
-     - +256.7 ps
-     - +385.9 ps
-     - +64.5 ps
-     - +13.5 ps
+     - 1,028,894 and 256 macros
+     - +249.3 ps
+     - +989.7 ps
+     - +66.9 ps
+     - +11.3 ps
    * - ``make synth``, clk_fabric
      -
-     - +862.4 ps
-     - +1,333.2 ps
+     - +973.8 ps
+     - +1,376.6 ps
      - +66.9 ps
-     - +24.0 ps
+     - +28.3 ps
    * - ``make synth-encoder``, flattened
-     - 140,331
-     - +271.4 ps
-     - +482.2 ps
+     - 118,643 and 28 macros
+     - +249.3 ps
+     - +489.1 ps
      - +67.2 ps
      - +13.5 ps
    * - ``make synth-enc_front``
-     - 44,729
-     - +300.2 ps
-     - +447.8 ps
+     - 44,470
+     - +260.6 ps
+     - +432.7 ps
      - +67.2 ps
      - +30.8 ps
+   * - ``make synth-enc_data``
+     - 24,836 and 12 macros
+     - +152.1 ps
+     - +375.1 ps
+     - +71.5 ps
+     - +14.3 ps
    * - ``make synth-enc_back``
-     - 52,391 and 16 macros
+     - 52,375 and 16 macros
      - +99.6 ps
      - +355.9 ps
      - +80.3 ps
      - +37.6 ps
    * - ``make synth-fabric``, clk_core
-     - 42,026 and 8 macros
-     - +271.7 ps
-     - +385.9 ps
+     - 42,287 and 8 macros
+     - +256.2 ps
+     - +429.7 ps
      - +66.9 ps
      - +28.3 ps
    * - ``make synth-fabric``, clk_fabric
      -
-     - +370.0 ps
-     - +385.9 ps
+     - +1,060.3 ps
+     - +1,425.1 ps
      - +66.9 ps
      - +8.8 ps
 
-The unit rows and the flattened encoder row were made on the present
-tree. The ``make synth`` rows are from the tree before the filter's held
-configuration, the banked FIFO and the present SDC. On the present tree
-``make synth`` synthesized all eight harts twice, but its check of the
-full-size netlist ended on a segmentation fault in the first run and was
-stopped after 65 min in the second, both with jemalloc preloaded. The check judges every row as Encoder microarchitecture,
-section Synthesis, describes. A boundary input's minimum delay is 0, so
-its hold buffers come with the clock tree, and the unit rows print the
-worst hold with the input ports for reference only (-18.9 ps in the front
-end and -50.0 ps in the back end at WC). The back end's worst setup path
-runs from ``dp_push`` into its data packet count, under the 250 ps margin
-(known issues). The fabric side holds the timebase and both reset
-synchronizers, and its eight macros are the four ``fakeregfile_64x64`` of
-its two FIFOs and the four buffer RAMs.
+``make synth`` passed its check, which judges every row as Encoder
+microarchitecture, section Synthesis, describes. It synthesized the
+flattened encoder once (118,643 cells in each of the eight) and the rest
+of the block (79,750 cells and 32 macros), and linked and timed 1,029,150
+instances. The whole target took 18 min 28 s of wall time beside ``make
+synth-encoder`` and the layouts' first steps, with a peak of 5.4 GiB.
+Its check took 519 s of it. Its worst clk_core path is the front end's sync count
+path of the flattened encoder, from ``sbt_syn_tcl_s7`` to
+``sbt_syn_pend_set_q``, 0.7 ps under the margin (known issues). Outside
+the encoders clk_core keeps +292.0 ps (WC) and +1,023.4 ps (BC). The
+paths under a maximum delay to data pins and outputs keep +11.3 ps at WC, on the 1,000 ps
+crossing bound from the fabric's copy of HART_CFG into the filter's
+compare decision (known issues), and every gray bus keeps at least
+370.0 ps of its bound (the timestamp at WC).
 
-On that earlier tree, ``make synth`` mapped the encoder once (138,546
-instances in each of the eight) and had 81,351 instances in the rest and
-216 macros. Outside the encoders the worst clk_core setup slack was
-+310.2 ps. The worst clk_core path was in the front end, from the packet
-counter's group flag to the return stack's bank write. Every gray bus was
-within its bound, the closest being the timestamp port, which kept 370.0
-ps of its 400 ps port bound (WC). Its synthesis took about 7 minutes and
-its check 5 minutes on two cores of a loaded machine, with a peak of 5.9
-GB. ``make synth`` exits non-zero only because each encoder is over its
-120,000-cell budget. ``make synth-units`` times the front end and the
-back-end unit alone, and the data unit has no target of its own.
-
-The paths from the FIFO's write valid and from ``back_idle`` were last
-read in release 1.0's ``make synth-fabric`` run (+337.7 ps and +553.5 ps)
-and have not been read on this tree. The worst clk_fabric path is the
-overflow count gray bus from its port to its synchronizer flop, because
-the SDC bounds a gray port at 400 ps, the unit's share of the 1,000 ps
-gray bound. Without the gray ports the worst clk_fabric path keeps
-+1,064.6 ps. The fabric's worst hold path runs from the funnel's segment
-data into the buffer RAM, +8.8 ps at BC.
+A boundary input's minimum delay is 0, so its hold buffers come with the
+clock tree, and the unit rows print the worst hold with the input ports
+for reference only (-18.9 ps in the front end and the data unit and
+-50.0 ps in the back end at WC). The data unit's worst setup path runs
+from ``dp_take`` into the data compressor's credit count, and the back
+end's from ``dp_push`` into its data packet count, both under the 250 ps
+margin (known issues). The front end's overflow count port keeps 255.2
+ps (WC) of its gray-bus bound. The fabric side holds the timebase and
+both reset synchronizers, and its eight macros are the four
+``fakeregfile_64x64`` of its two FIFOs and the four buffer RAMs. Its
+tightest clk_fabric path is the overflow count gray bus from its port to
+its synchronizer flop. It keeps 370.0 ps of the 400 ps port bound, which
+is the unit's share of the 1,000 ps gray bound (known issues). The fabric's
+worst hold path runs from the funnel's segment data into the buffer RAM,
++8.8 ps at BC.
 
 The encoder's units below are ASAP7 cells from ``make synth-encoder`` on
-the tree with the data trace, before the filter's held configuration (not
-run on this tree). The target maps the encoder once with every unit kept
+the present tree. The target maps the encoder once with every unit kept
 as a module of its own and counts each unit's own logic. No optimization
-crosses a kept boundary, so this netlist is larger than the flattened one.
+crosses a kept boundary, so this netlist is larger than the flattened one,
+and its clk_core setup (+194.3 ps at WC) is printed for reference only.
 The budgets are the project's per-unit cell budgets, and the data path's
 budget of 30,000 covers the data unit. The release 1.0 column is the same
 run on the tree before the data trace.
@@ -375,39 +380,34 @@ run on the tree before the data trace.
 ==================================  ===========  ===========  ========
 unit                                ASAP7 cells  release 1.0  budget
 ==================================  ===========  ===========  ========
-front-end unit wrapper              1,304        997          30,000
-ingress                             2,964        2,794        30,000
+front-end unit wrapper              1,309        997          30,000
+ingress                             3,026        2,794        30,000
 memory records (sbt_items)          3,258        none         30,000
-filter and comparators              9,191        9,251        30,000
-sync control (sbt_sync)             7,564        7,576        30,000
-sync counters (sbt_sync_count)      4,148        3,961        30,000
-return stack                        15,191       15,343       15,000
+filter and comparators              10,396       9,251        30,000
+sync control (sbt_sync)             7,311        7,576        30,000
+sync counters (sbt_sync_count)      4,105        3,961        30,000
+return stack                        15,330       15,343       15,000
 bitmap merger                       1,064        1,060        30,000
 main and barrier queues             7,930        7,921        15,000
-back-end control                    5,815        5,622        30,000
-address compressor                  5,937        5,919        30,000
-jump-target cache                   9,197        9,410        30,000
-packet former                       11,182       8,487        25,000
-byte packer                         3,018        3,188        30,000
-back-end unit and encoder wrapper   9,406        1,007        30,000
-data queue (sbt_dq)                 8,282        none         30,000
-data compressor (sbt_dcmp)          37,886       none         30,000
-data unit whole (sbt_enc_data)      46,213       none         30,000
-whole encoder, units kept           143,382      81,536       120,000
+back-end control                    5,968        5,622        30,000
+address compressor                  5,932        5,919        30,000
+jump-target cache                   9,688        9,410        30,000
+packet former                       11,006       8,487        25,000
+byte packer                         2,990        3,188        30,000
+back-end unit and encoder wrapper   9,724        1,007        30,000
+data queue (sbt_dq)                 4,119        none         30,000
+data compressor (sbt_dcmp)          20,791       none         30,000
+data unit whole (sbt_enc_data)      24,955       none         30,000
+whole encoder, units kept           123,992      81,536       120,000
 ==================================  ===========  ===========  ========
 
-The queues' figures leave out their macros (16 ``fakeregfile_64x64`` for
-the main and barrier queues, 8 for the data queue). The back-end unit's
-own logic is mostly the data packet output queue, 16 entries of 77 bits
-in flops, and its release 1.0 figure is the whole encoder less the units
-listed. ``make synth-encoder`` exits non-zero because the return stack,
-the data compressor, the data unit and the whole encoder are over their
-budgets (known issues).
-
-The data unit is 16,213 cells over its budget. Most of it is the stride
-table of 16 last addresses and strides in flops with four write lanes and
-four reference reads, and about 4,400 flops of pipeline and buffer that
-four items a cycle need.
+The figures leave out the macros (16 ``fakeregfile_64x64`` for the main
+and barrier queues, 8 for the data queue and 4 for the data compressor's
+payloads). The back-end unit's own logic is mostly the data
+packet output queue, 16 entries of 77 bits in flops, and its release 1.0
+figure is the whole encoder less the units listed. ``make synth-encoder``
+exits non-zero because the return stack and the whole encoder are over
+their budgets (known issues).
 
 Gate-level simulation
 ---------------------
@@ -644,8 +644,8 @@ Coverage, proofs and mutants
 
 ``make coverage`` measures lines and branches of ``rtl/`` over the CI
 list, with the cover points of the checkers. In the CI run of the present
-tree (Continuous integration) it reached lines 765 of 766 (99.9%) and
-branches 707 of 710 (99.6%). Every one of the 58 cover points is reached,
+tree (Continuous integration) it reached lines 781 of 782 (99.9%) and
+branches 689 of 692 (99.6%). Every one of the 59 cover points is reached,
 the 22 range points of the configuration sweep among them, which include
 each data mode and each table size. The packer's pad request against a
 carry above 24 bytes is reached by the packer bench, whose data is
@@ -700,9 +700,13 @@ passes, except that a row marked equivalent or waived keeps that status
 when its test passes. ``make mutants`` writes the outcomes of each run to
 a results file in the build folder and leaves the table as it is. CI runs
 every row and prints the counts by outcome, with the bench builds on a
-compiler cache so that a copy compiles only the files its fault changed,
-and its run of the present tree gave the counts above. The proof targets
-run in ``make formal``.
+compiler cache so that a copy compiles only the files its fault changed.
+Its last whole run of the mutant step gave the counts above on the tree
+before the rows' line numbers were brought up to date, and M011 and
+M066, the two rows whose recorded line then named another copy of their
+text, were run again on their present lines (M011 killed by
+``unit-addr``, M066 proved by ``make formal-miter-m066``). The proof
+targets run in ``make formal``.
 
 Top-level test limits
 ---------------------

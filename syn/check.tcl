@@ -144,9 +144,9 @@ proc report_sizes {top netlist} {
 
 # CLOCKS AND PORT DELAYS
 # Each clock must have its specified period, and every port but the
-# clocks must carry both a minimum and a maximum delay in the SDC that
-# the flow wrote for this stage. A delay given without -min or -max
-# counts as both.
+# clocks and the supplies must carry both a minimum and a maximum delay
+# in the SDC that the flow wrote for this stage. A delay given without
+# -min or -max counts as both.
 set periods [dict create clk_core 1667 clk_fabric 2500]
 foreach clock $clocks {
   set period [get_property [get_clocks $clock] period]
@@ -173,10 +173,14 @@ while {[gets $handle line] >= 0} {
   }
 }
 close $handle
+# The supply ports that the power grid adds carry no signal to time.
 set undelayed {}
+set block [ord::get_db_block]
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {$name in {clk_core clk_fabric}} continue
+  set bterm [$block findBTerm $name]
+  if {$bterm ne "NULL" && [$bterm getSigType] in {POWER GROUND}} continue
   if {![dict exists $delays $name min] || ![dict exists $delays $name max]} {
     lappend undelayed $name
   }
