@@ -45,6 +45,12 @@ OTHER = re.compile(r"^(|units kept as modules, slacks for reference only|clock i
                    r"|  \S+ reference pin \S+, \d+ flops|outside the \d+ encoders, \d+ endpoints"
                    r"|unit\s+copies\s+cells\s+macros\s+budget\s+result|.{26} +\d* +\d+ +\d+ +\d* +(pass|over|-)"
                    r"|whole design +1 +\d+ +\d+|instances: .*|check took \d+ s, peak memory \d+ MB)$")
+PATH_DELAY_SECTIONS = ("paths under a maximum delay",
+                       "paths under a maximum delay, to data pins and outputs before placement")
+PATH_DELAY = re.compile(r"^  (WC|BC)\s+(max|min)\s+(?:worst slack\s+(-?\d+\.\d) ps|no constrained path)$")
+PORTS_MET = "clock periods as specified, and every port has a minimum and a maximum delay"
+PORTS_UNMET = re.compile(r"^(\S+ period -?\d+\.\d ps, not the specified \d+ ps"
+                         r"|\d+ ports without both a minimum and a maximum delay, first .*)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 
 
@@ -83,6 +89,16 @@ def read_signoff(path, stage, clocks, unmet):
             section, text["gray"] = "gray", True
         elif line in REFERENCE_SECTIONS:
             section = "reference"
+        elif line in PATH_DELAY_SECTIONS:
+            section = "path delay"
+        elif section == "path delay" and PATH_DELAY.match(line):
+            corner, delay, value = PATH_DELAY.match(line).groups()
+            if value is not None and float(value) < 0:
+                unmet.append(f"path delay {corner} {delay} slack {value} ps")
+        elif line == PORTS_MET:
+            pass
+        elif PORTS_UNMET.match(line):
+            unmet.append(line)
         elif section == "reference" and REFERENCE.match(line):
             pass
         elif line in RESET_SECTION:
