@@ -99,7 +99,7 @@ First review
      - medium
      - Register-file macros for every FIFO (two 64x64 a hart, banked by word parity), and layout unit by unit from one config.
      - make synth-fabric, make synth, make pnr
-     - met for the FIFO, which is two 64x64 register-file macros a hart (section Review of the banked FIFO). make synth gives 1,189,719 instances at full size, on the tree before the held filter configuration and not run on this tree. This tree's make pnr routed and signed off all three units in one build folder, as release 1.0's did
+     - met for the FIFO, which is two 64x64 register-file macros a hart (section Review of the banked FIFO). make synth times 1,029,150 instances at full size on this tree. This tree's make pnr routed and signed off all four units in one build folder, as release 1.0's did its three
 
 Second review
 -------------
@@ -235,13 +235,13 @@ flow files and the stock flow.
      - high
      - The clocks are not grouped. Every path between them gets a 1,000 ps maximum delay without clock latency, and the level synchronizer inputs and the quasi-static configuration get false paths with their reasons. The sign-off report lists the maximum delay check of each gray bus.
      - make pnr-fabric, make pnr-enc_front, make synth
-     - met in release 1.0's layouts, where every gray bus of the fabric side kept at least 451.4 ps of its bound and the front end's overflow count port 236.2 ps. In the first make pnr-fabric of this tree every gray bus kept at least 338.6 ps. The configuration false path misses some registers, which keep the 1,000 ps bound instead (known issues)
+     - met. In this tree's make pnr every gray bus of the fabric side keeps at least 136.5 ps of its bound (the overflow count at WC) and the front end's overflow count port 237.3 ps. The configuration false path misses some registers, which keep the 1,000 ps bound instead (known issues)
    * - R21
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
      - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
-     - met on this tree's three routed netlists of make pnr (make gls) and on its synthesized unit netlists (make gls GLS_ENCODER_MODE=units), with the data unit as RTL: all four runs pass, every reset flop known and every stream equal to the model. All four also passed on the three routed netlists of release 1.0's make pnr build folder
+     - met on the four routed netlists of this tree's make pnr build folder, where every run of make gls passes with every reset flop known and every stream equal to the model (Sign-off, section Gate-level simulation). All four runs of release 1.0 passed on its three routed netlists
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
      - medium
@@ -296,7 +296,7 @@ with the change and the run that now covers it.
      - medium
      - The encoder netlist also runs sv39_upper at VA 39, BMAP 1, no cache and no return stack in stall mode with the FIFO held, and the fabric netlist runs through the AXI writer with W ready gaps, random response latency and one SLVERR.
      - make gls (gls-encoder-sv39, gls-fabric-axi)
-     - met on this tree's three routed netlists of make pnr (make gls) and on its synthesized unit netlists, streams equal to the model and reset flops known, with SLVERR on burst 8 giving STATUS 0x9 and ERR_ADDR 0x8_0000_0800. The same runs passed on release 1.0's three routed netlists
+     - met on the four routed netlists of this tree's make pnr (make gls), streams equal to the model and reset flops known, with the SLVERR giving STATUS.ERR and ERR_ADDR as the run expects (Sign-off, section Gate-level simulation). The same runs passed on release 1.0's three routed netlists
    * - C6
      - The top-level bench ticked its timebase every 4 ns, faster than the interface specification allows when clk_core runs at 400 MHz.
      - low
@@ -308,7 +308,7 @@ with the change and the run that now covers it.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
      - .ci/run from a clean clone with an empty HOME
-     - 30.2 minutes on 8 cores beside layout and gate-level runs, over the half hour, with the coverage step failed and then mended and passed on that run's data (known issues). The 2-core run, 49.7 minutes under taskset -c 0,1 beside make pnr, is release 1.0's and has not been repeated on this tree
+     - 106.2 minutes under taskset -c 0,1 beside make pnr, over the 90 minutes (known issues), where release 1.0 took 49.7 minutes. Not timed on 8 cores on this tree
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low
@@ -364,7 +364,7 @@ netlist, layout or log of these runs is committed.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
      - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
-     - met. This tree's make pnr routed every unit in one build folder with no DRC violation, front end setup +47.1 ps (WC) and hold +0.2 ps (WC), back end +37.5 ps (WC) and +14.4 ps (BC), with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
+     - met. This tree's make pnr routed every unit in one build folder with no DRC violation, front end setup +151.3 ps (WC) and hold +5.1 ps (WC), data unit +105.1 ps (WC) and +12.5 ps (BC), back end +37.5 ps (WC) and +14.4 ps (BC), with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
      - high
@@ -376,7 +376,7 @@ netlist, layout or log of these runs is committed.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
      - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
-     - met. On this tree the routed insertion is 271 to 316 ps (WC) and 163 to 193 ps (BC) in the front end and 310 to 375 ps (WC) and 187 to 232 ps (BC) in the back end, and the fabric's clk_core flops saw 161 to 195 ps and 94 to 120 ps in its first layout, whose FIFO write valid kept setup. Release 1.0's layouts met it too
+     - met. On this tree the routed insertion is 264 to 306 ps (WC) and 157 to 185 ps (BC) in the front end, 260 to 310 ps and 154 to 188 ps in the data unit and 310 to 375 ps and 187 to 232 ps in the back end, and the fabric's clk_core flops see 161 to 197 ps and 94 to 123 ps with every setup path met. Release 1.0's layouts met it too
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.
      - medium
@@ -462,7 +462,7 @@ which netlists count as routed was read against the layout targets.
      - high
      - The build compiles a copy of the sequential models with a 10 ps clock-to-output delay on every flop and latch, and the clock gates and combinational cells keep zero delay, so each edge settles through every tree before a flop output moves.
      - make gls on the routed netlists, and two faults planted on copies of the routed back end outside the make targets (a D pin on another bit's net, a clock pin tied low)
-     - met on this tree's three routed netlists of make pnr, where all four runs of make gls pass, as they did on release 1.0's. Both planted faults, on copies of release 1.0's routed back end, fail the sv48 replay
+     - met on the four routed netlists of this tree's make pnr, where every run of make gls passes, as all four did on release 1.0's three. Both planted faults, on copies of release 1.0's routed back end, fail the sv48 replay
    * - R33
      - A layout's stamp reads finished when the flow ends, before its sign-off check runs, so a netlist whose check failed counted as routed in the gate-level runs.
      - medium

@@ -71,71 +71,79 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The present tree passed ``make pnr`` in one build folder of a clean
-clone, with every unit laid out from the start. We started ``make
-pnr-enc_front``, ``make pnr-enc_back`` and ``make pnr-fabric`` side by
-side (``JOBS=6``, pinned to six of the eight cores, jemalloc preloaded),
-because only one detailed router fits in the machine's memory at a time.
-A script outside the make targets stopped every router but the first,
-and held the later steps of another unit while less than 4 GiB was free,
-so a unit's run time includes the time it waited. For the first three
-minutes of routing the script missed the routers, and all three ran at
-once. The three were through in 2 h 49 min. ``make pnr`` then ran in the
-same folder beside a CI run, found each unit's finished run of the
-tree's hash, made the blocks' abstracts and passed every unit's sign-off
-check in 9 min. The machine's memory, sampled every 30 s outside the
-make targets, peaked at 23,079 MiB, in the back end's detailed router.
-The two encoder units, whose sources are those of their earlier
-signed-off runs, gave exactly the same slacks, cells, insertion and hold
-buffers, although each detailed router started from a different count
-of violations.
+The present tree passed ``make synth`` and then ``make pnr`` in one build
+folder of a clean clone, with every unit laid out from the start. Both
+were plain commands pinned to six of the eight cores (``taskset -c
+2-7``), so every flow step took six threads. ``make synth`` ran beside
+the first steps of ``make pnr`` and held the memory lock shared, and CI
+runs took the other two cores. ``make pnr`` laid the four units out side
+by side with one detailed router at a time and routed every net of every
+unit in 5 h 10 min. Its sign-off check then failed in every unit on the
+two supply ports that the power grid adds, which carry no delay. Once the
+check left supply ports out of the port delay rule, ``make pnr`` ran
+again in the same folder, found each unit's finished run of the tree's
+hash and passed every unit's check in 5 min. No layout step ran again,
+and the check with a port delay removed from a copy of the data unit's
+SDC still fails. The back end's sources are those of its earlier
+signed-off layout, and it gave exactly the same slacks, cells, insertion
+and hold buffers.
 
 ``make pnr-enc_front`` routed the front end with every net routed and no
-router DRC violation. It keeps setup +47.1 ps (WC) and +344.8 ps (BC)
-and hold +0.2 ps (WC) and +7.1 ps (BC) in clk_core, recovery +230.0 ps
-and removal +50.0 ps, and its overflow count port keeps 239.6 ps (WC)
-and 328.6 ps (BC) of its gray-bus bound. It has 149 hold buffers and
-49,700 cells at 37.9% utilization (8,678 um2). Its flops see 271 to 316
-ps (WC) and 163 to 193 ps (BC) of clock insertion. Detailed routing
-reached no violation in pass 8, from 15,430 violations after the first.
+router DRC violation. It keeps setup +151.3 ps (WC) and +383.4 ps (BC)
+and hold +5.1 ps (WC) and +9.4 ps (BC) in clk_core, recovery +218.5 ps
+and removal +25.0 ps, and its overflow count port keeps 237.3 ps (WC)
+and 328.0 ps (BC) of its gray-bus bound. It has 227 hold buffers and
+49,986 cells at 37.8% utilization (8,683 um2). Its flops see 264 to 306
+ps (WC) and 157 to 185 ps (BC) of clock insertion. Detailed routing took
+58 min from 16,092 violations after the first pass, with a peak of
+18,481 MiB.
+
+``make pnr-enc_data`` routed the data unit with every net routed and no
+router DRC violation. It keeps setup +105.1 ps (WC) and +355.6 ps (BC)
+and hold +18.0 ps (WC) and +12.5 ps (BC) in clk_core, recovery +137.3 ps
+and removal +53.8 ps. It has 955 hold buffers and 31,297 cells and 12
+macros at 31.8% utilization (6,738 um2). Its flops see 260 to 310 ps
+(WC) and 154 to 188 ps (BC) of clock insertion. Detailed routing took
+1 h 10 min from 19,620 violations after the first pass, with a peak of
+12,857 MiB.
 
 ``make pnr-enc_back`` routed the back end with every net routed and no
 router DRC violation. It keeps setup +37.5 ps (WC) and +275.4 ps (BC)
 and hold +20.4 ps (WC) and +14.4 ps (BC) in clk_core, recovery +141.7 ps
 and removal +34.4 ps. It has 2,842 hold buffers and 62,082 cells and 16
 macros at 32.0% utilization (11,344 um2). Its flops see 310 to 375 ps
-(WC) and 187 to 232 ps (BC) of clock insertion. Detailed routing reached
-no violation in pass 6, from 20,808 violations after the first. Its
-router peaked at 22,523 MiB.
+(WC) and 187 to 232 ps (BC) of clock insertion. Detailed routing took
+1 h 18 min from 20,808 violations after the first pass, with a peak of
+22,528 MiB, the highest of the run.
 
-``make pnr-fabric`` routed the fabric side, with the FIFO's separate
-acknowledge crossing, with every net routed and no router DRC violation.
-It keeps setup +97.2 ps (WC) and +341.6 ps (BC) and hold +57.3 ps (WC)
-and +21.1 ps (BC) in clk_core, and setup +463.1 ps and +436.8 ps and hold
-+52.2 ps and +17.0 ps in clk_fabric. Recovery keeps at least +1,012.6 ps
-and removal +40.0 ps, and every gray bus keeps at least 344.2 ps of its
-bound (the timestamp at WC). It has 1,335 hold buffers and 51,094 cells
-and 8 macros at 31.6% utilization (13,102 um2). Its clk_core flops see
-160 to 189 ps (WC) and 92 to 117 ps (BC) of insertion, and its
-clk_fabric flops 320 to 374 ps and 190 to 226 ps. Detailed routing
-reached no violation in pass 7, from 10,762 violations after the first.
-Its clk_core setup at WC fell from +194.1 ps in the layout before the
-change to +97.2 ps.
+``make pnr-fabric`` routed the fabric side with every net routed and no
+router DRC violation. It keeps setup +171.9 ps (WC) and +392.5 ps (BC)
+and hold +58.0 ps (WC) and +15.9 ps (BC) in clk_core, and setup +682.2
+ps (WC) and +1,206.7 ps (BC) and hold +57.0 ps (WC) and +0.4 ps (BC) in
+clk_fabric. Recovery keeps at least +1,025.0 ps and removal +37.7 ps,
+and every gray bus keeps at least 136.5 ps of its bound (the overflow
+count at WC). It has 1,000 hold buffers and 50,741 cells and 8 macros at
+31.5% utilization (13,070 um2). Its clk_core flops see 161 to 197 ps
+(WC) and 94 to 123 ps (BC) of insertion, and its clk_fabric flops 266 to
+332 ps and 158 to 210 ps. Detailed routing took 45 min from 9,933
+violations after the first pass, with a peak of 19,152 MiB.
 
 Each unit's config repairs hold to 20 ps before routing. With repair to
-0, the first layouts of this tree lost a few picoseconds of hold in
-routing: the fabric side 7.3 ps in clk_core at a FIFO register file's
-write data and 4.8 ps in clk_fabric at a register file's read enable,
-both at BC, the back end 7.5 ps (WC) at push data flops of the branch
-queue and the front end 2.4 ps (WC) at timebase flops. Each of those pins
-is fed from a boundary input through a buffer or gate alone, or sits on a
-register file whose clock pin sees about 100 ps more insertion than the
-flops.
+0, earlier layouts lost a few picoseconds of hold in routing: the fabric side 7.3 ps in clk_core at a
+FIFO register file's write data and 4.8 ps in clk_fabric at a register
+file's read enable, both at BC, the back end 7.5 ps (WC) at push data
+flops of the branch queue and the front end 2.4 ps (WC) at timebase
+flops. Each of those pins is fed from a boundary input through a buffer
+or gate alone, or sits on a register file whose clock pin sees about 100
+ps more insertion than the flops.
 
-Every layout runs with jemalloc preloaded where the system has it. Under
-glibc's allocator the back end's detailed router had been ended by the
-out-of-memory killer at 24.4 GB in its second pass. With jemalloc it
-returns to about 4 GB between batches of workers.
+Only the detailed route runs with jemalloc preloaded where the system
+has it. Under glibc's allocator the back end's detailed router had been
+ended by the out-of-memory killer at 24.4 GB in its second pass. With
+jemalloc it returns to about 4 GB between batches of workers. The
+machine's memory, sampled every second outside the make targets, came
+down to 2.4 GB free in the back end's router while a CI run shared the
+machine, and that CI run was ended to keep the router running.
 
 Release 1.0 runs
 ~~~~~~~~~~~~~~~~
@@ -459,40 +467,34 @@ these models: a flop's D pin tied to another bit's net (a stream byte
 differs from the model) and a flop's clock pin tied low (FIFO write data
 unknown from 150.8 ns).
 
-On the tree before the FIFO's separate acknowledge, ``make gls
-GLS_ENCODER_MODE=units`` also ran on the
-synthesized netlists of ``make synth-enc_front``, ``make synth-enc_back``
-and ``make synth-fabric``, from a build folder that held no routed
-netlist. All four runs passed, one after another on one core:
-the sv48 replay (3,000 groups, 1,104 bytes equal to the model, 532 s), the
-sv39 stall run (1,220 groups, stall raised 5 times with no drop, 411 s),
-the fabric buffer run (3,000 groups a hart, 2,634 s) and the AXI run
-(2,000 groups a hart, SLVERR on burst 8, ERR_ADDR 0x8_0000_0800, 859 s).
-Every changed byte was found, and the reset checks found none of the
-encoder's 1,201 and the fabric's 5,298 reset flops unknown. The data unit
-ran as idle RTL, outside the reset check.
-
 On the routed netlists of this tree's ``make pnr`` build folder, ``make
--j4 gls`` passed in 27 min, beside the end of a CI run, with
-every result line naming the three units routed and the data unit as
-RTL. Every stream equalled the model, every changed byte was found, and
-no flop with a reset pin was X before the first clock edge or at the
-release.
+-j4 gls`` passed in 35 min 48 s, beside a CI run on the other two cores,
+with every result line naming the four units routed. Every stream
+equalled the model, every changed byte was found, and no flop with a
+reset pin was X before the first clock edge or at the release.
 
 ==============  ==========  ==============================================
 run             simulation  result
 ==============  ==========  ==============================================
-sv48 replay     306 s       3,000 groups, 1,104 bytes, 1,201 reset flops
+sv48 replay     337 s       3,000 groups, 1,104 bytes, 1,706 reset flops
                             known
-sv39 stall      196 s       1,220 groups, 1,680 bytes, stall raised 5
+sv39 stall      205 s       1,220 groups, 1,680 bytes, stall raised 5
                             times, 396 groups deferred, FIFO full for 788
                             cycles
-fabric buffer   1,600 s     3,000 groups a hart, 1,104 and 480 bytes, 5,304
-                            reset flops known
-fabric AXI      638 s       2,000 groups a hart, SLVERR on burst 8, STATUS
-                            0x9, ERR_ADDR 0x8_0000_0800, 1,232 and 752
-                            bytes up to the error, 5,304 reset flops known
+data replay     353 s       3,000 groups of data_walk, 3,696 memory
+                            records, 2,800 bytes
+fabric buffer   2,116 s     1,000 groups a hart, 3,024 and 128 bytes,
+                            6,314 reset flops known
+fabric AXI      749 s       2,000 groups a hart, SLVERR on burst 16,
+                            STATUS 0x9, ERR_ADDR 0x8_0000_1000, 2,368 and
+                            1,600 bytes up to the error, 6,314 reset
+                            flops known
 ==============  ==========  ==============================================
+
+The flattened encoder netlist of this tree's ``make synth`` also passed
+the data replay (``make gls-encoder-data GLS_ENCODER_MODE=flat``, 334 s,
+2,800 bytes), where an earlier flattened netlist had failed on an X in
+the former's data count (known issues).
 
 On the routed netlists of release 1.0's ``make pnr`` build folder, the
 four runs of ``make gls`` passed, run as ``make -j2 gls-encoder-sv48
@@ -819,35 +821,34 @@ mutant step takes their results as its unchanged runs.
 step.
 
 Each figure below is the whole of ``.ci/run`` on a clean clone with an
-empty HOME, package installation included. The 8-core run is of the
-present tree except the coverage report's handling of known failures
-(108 top-level and encoder runs passed and one listed known failure,
-573 model tests, every unit bench, the proofs and all 115 mutant rows),
-beside the last steps of the layouts, ``make pnr`` and ``make gls``, and
-its summary line gives 1,807 s and 10,594 s for the steps of ``make
-ci``. Its coverage step failed on the missing data of
-``reenable_full_queues``, and the present report passed on that run's
-data alone (765 of 766 lines, 707 of 710 branches, 58 cover points). The 2-core run is release 1.0's (460 model tests and 91 mutant rows) beside
-``make pnr`` and has not been repeated on this tree.
+empty HOME, package installation included, pinned to two cores
+(``taskset -c 0,1``) while ``make pnr`` held the other six. The first
+run, of the tree before the gate-level fabric bench was formatted, ran
+every step to its end (110 top-level and encoder runs, 573 model tests,
+every unit bench, the proofs and all 115 mutant rows). Its lint step
+failed on the format check of that bench and every other step passed.
+The second run, of the present tree's RTL and testbench, passed
+every step but the mutants, which a memory guard outside the make
+targets ended partway through so that the back end's detailed router,
+near its peak of 22.5 GB, kept the machine. No run of this tree was
+timed on 8 cores. Release 1.0's 2-core run took 49.7 minutes.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 16 16 46
 
-   * - cores
+   * - run
      - wall time
      - processor time
      - steps, wall and processor time
-   * - 8
-     - 30.2 minutes
-     - 10,594 s
-     - formal 902 s and 2,113 s, test 1,595 s and 2,966 s, units 541 s
-       and 478 s, mutants 1,262 s and 4,970 s, elab 48 s, lint 34 s,
-       coverage 14 s (failed, see above)
-   * - 2 (``taskset -c 0,1``)
-     - 49.7 minutes
-     - 5,812 s
-     - formal 1,538 s and 1,547 s, test 1,331 s and 1,287 s, units 277 s
-       and 319 s, mutants 1,335 s and 2,612 s, elab 15 s, lint 9 s,
-       coverage 18 s. ``make pnr`` was pinned to the other six cores.
-
+   * - first, 2 cores
+     - 106.2 minutes
+     - 12,479 s
+     - formal 2,299 s and 2,291 s, test 3,254 s and 3,394 s, units 559 s
+       and 556 s, mutants 3,253 s and 6,148 s, elab 41 s, lint 25 s
+       (failed, see above), coverage 23 s
+   * - second, 2 cores
+     - ended in the mutants
+     -
+     - formal 2,359 s, test 3,425 s, units 570 s, elab 32 s, lint 18 s,
+       coverage 28 s, all passed
