@@ -229,7 +229,7 @@ flow files and the stock flow.
      - high
      - Every port between layout units leaves a flop or reaches one through a short cone, and the SDC gives both sides 65% of the period, which leaves 30% for top-level wire and clock insertion. The packer registers fifo_free, counts the two words it has not seen, and writes the FIFO from flops. The FIFO forms both outcomes of a write from registered state.
      - make synth-units, make synth-fabric, unit-backend, unit-queues, unit-frontend, make pnr-top2
-     - met in synthesis in the front end (+260.6 ps, make synth-enc_front). The back end keeps +99.6 ps (make synth-enc_back), from dp_push into its data packet count, and the data unit +152.1 ps (make synth-enc_data), from dp_take into the compressor's credit count, both under the 250 ps margin (known issues). The FIFO's write valid kept +337.7 ps in release 1.0's make synth-fabric and has not been read on this tree. The unit benches pass. The joined check, make pnr-top2, not run (known issues)
+     - met in synthesis in the front end (+260.6 ps, make synth-enc_front). The back end keeps +99.6 ps (make synth-enc_back), from dp_push into its data packet count, and the data unit +152.1 ps (make synth-enc_data), from dp_take into the compressor's credit count, both under the 250 ps margin (known issues). The FIFO's write valid keeps +311.1 ps in this tree's make synth-fabric. The unit benches pass. The joined check, make pnr-top2, not run (known issues)
    * - R20
      - A skew bound of one core period does not hold at the far end of the clock-ratio range, where either clock can run at 1 GHz, and cutting the clocks as asynchronous groups would have silently dropped every maximum delay.
      - high
@@ -240,7 +240,7 @@ flow files and the stock flow.
      - The platform's flop models take their state from delayed copies of the pins that only the timing checks drive, so a simulator that does not drive them leaves every flop at X, and a bench that forced values would hide real X problems.
      - medium
      - Icarus 13 drives those nets as copies of the pins, so the platform's own models are used, with only the flop delay of R32 added. The bench initializes nothing, and a check fails if a flop with a reset pin is X in the reset or after it, or if a control output is X after reset.
-     - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-fabric-buffer, gls-fabric-axi)
+     - make gls (gls-encoder-sv48, gls-encoder-sv39, gls-encoder-data, gls-fabric-buffer, gls-fabric-axi)
      - met on the four routed netlists of this tree's make pnr build folder, where every run of make gls passes with every reset flop known and every stream equal to the model (Sign-off, section Gate-level simulation). All four runs of release 1.0 passed on its three routed netlists
    * - R22
      - The FIFO proof's clock model let each clock tick at least every second step, which covers ratios 0.5 to 2 only, and widening it admits ratios outside the specified range. The timestamp crossing needs its own relation.
@@ -272,7 +272,7 @@ with the change and the run that now covers it.
      - medium
      - Both outcomes of a write (pointer, gray code and the free count for zero, one and two more words) are registered a cycle ahead and the valid only selects. The slot at the write pointer is stored whenever the free count shows room, so the valid stays off the macro's write gating.
      - make synth-fabric, make formal-fifo, reset_core, reset_fabric and the ratio tests
-     - met (+337.7 ps from the valid in release 1.0's make synth-fabric, not read on this tree), proved and passing in CI
+     - met (+311.1 ps from the valid in this tree's make synth-fabric), proved and passing in CI
    * - C2
      - Nine RTL files had no mutant row and three had one, so a fault in sync control, the timebase, the sinks, the pulse synchronizer or the reset bridge could go unnoticed.
      - medium
@@ -363,7 +363,7 @@ netlist, layout or log of these runs is committed.
      - Boundary delays were taken from the ideal clock edge at the port, while each encoder unit's own clock tree reaches its flops about 360 to 415 ps later. The front end inserted 12,162 to 12,723 hold buffers, global routing then overflowed by 2,707 to 3,751 at the input pins, and the outputs ``trigger`` and ``fe_idle`` ended 27.6 ps short of setup. The back end stopped at 8,527 hold buffers with -186 ps.
      - high
      - Port delays name a reference pin, the clock pin of the unit's first flop, so they are taken from the clock as it reaches the unit's flops. The hook that let hold repair insert buffers up to 80% of the instance count is removed. The blocks are placed at 35% utilization and a density of 0.55, the back end at 30% with its macros in two rows along the top and bottom edges.
-     - make pnr-enc_front, make pnr-enc_back, make pnr-fabric
+     - make pnr-enc_front, make pnr-enc_data, make pnr-enc_back, make pnr-fabric
      - met. This tree's make pnr routed every unit in one build folder with no DRC violation, front end setup +151.3 ps (WC) and hold +5.1 ps (WC), data unit +105.1 ps (WC) and +12.5 ps (BC), back end +37.5 ps (WC) and +14.4 ps (BC), with hold repaired to 20 ps before routing (Sign-off, section Runs on the present tree). Release 1.0's make pnr met it with no hold buffer in either encoder unit
    * - R24
      - Referencing only the boundary ports left the retire ports (``rt_*``), the stall output and the core reset on the ideal edge. The front end's 1,384 hold endpoints were on ``rt_*``. Before the clock tree the ideal latency hides them, and after it about 300 ps of hold is missing again on every one.
@@ -375,7 +375,7 @@ netlist, layout or log of these runs is committed.
      - One latency figure for every unit and corner fails. Front-end insertion with the earlier SDC is 361 to 405 ps at WC and 261 to 264 ps at BC, so 390 ps leaves about 450 outputs some 110 ps short of hold at BC, and 260 ps leaves 1,663 back-end inputs about 70 ps short at WC. The fabric's clk_core tree is about 200 ps shallower, so its FIFO write valid would lose about 200 ps of setup only after its clock tree is built.
      - high
      - The reference pin's arrival is the ideal edge before the clock tree and the leaf's propagated insertion at each corner after it, early for hold and late for setup. Each unit's report prints its insertion at each corner. Sign-off (section Reference pin check) shows the arrival following the leaf and ``write_sdc`` keeping the pin.
-     - the sign-off checks of make pnr-enc_front, make pnr-enc_back and make pnr-fabric
+     - the sign-off checks of make pnr-enc_front, make pnr-enc_data, make pnr-enc_back and make pnr-fabric
      - met. On this tree the routed insertion is 264 to 306 ps (WC) and 157 to 185 ps (BC) in the front end, 260 to 310 ps and 154 to 188 ps in the data unit and 310 to 375 ps and 187 to 232 ps in the back end, and the fabric's clk_core flops see 161 to 197 ps and 94 to 123 ps with every setup path met. Release 1.0's layouts met it too
    * - R26
      - The stock flow's block rule has no prerequisites, and its synthesis does not depend on include files or hook scripts, so after a change to an include file make pnr-top2 linked and signed off the old blocks.

@@ -29,9 +29,9 @@ time (Encoder microarchitecture, section Layout):
 Each unit's run is its own sign-off. After routing, every net must be
 routed with no router DRC violation, and setup and hold slack must be
 non-negative at the slow (WC) and fast (BC) corners. Each clock must
-have its specified period, and every port but the clocks must carry a
-minimum and a maximum delay in the SDC that the flow wrote, which the
-check reads back. The configuration ports keep their false paths but get
+have its specified period, and every port but the clocks and the
+supplies must carry a minimum and a maximum delay in the SDC that the
+flow wrote, which the check reads back. The configuration ports keep their false paths but get
 the boundary delays too. ``make pnr`` fails when any unit fails its
 layout or its check, and the other units still run. ``make pnr-top2``
 then lays out ``sbt_top`` at two harts with each hart's three encoder
@@ -71,12 +71,13 @@ the reference pin, so every step of the flow reads it.
 Runs on the present tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The present tree passed ``make synth`` and then ``make pnr`` in one build
+The present tree passed ``make synth`` and ``make pnr`` in one build
 folder of a clean clone, with every unit laid out from the start. Both
-were plain commands pinned to six of the eight cores (``taskset -c
-2-7``), so every flow step took six threads. ``make synth`` ran beside
-the first steps of ``make pnr`` and held the memory lock shared, and CI
-runs took the other two cores. ``make pnr`` laid the four units out side
+ran pinned to six of the eight cores (``taskset -c 2-7``) with
+``FLOW_JOBS=6``, the count that they take by default under that pinning,
+so every flow step took six threads. ``make synth`` ran beside the first
+steps of ``make pnr`` and held the memory lock shared, and CI runs took
+the other two cores. ``make pnr`` laid the four units out side
 by side with one detailed router at a time and routed every net of every
 unit in 5 h 10 min. Its sign-off check then failed in every unit on the
 two supply ports that the power grid adds, which carry no delay. Once the
@@ -370,9 +371,10 @@ margin (known issues). The front end's overflow count port keeps 255.2
 ps (WC) of its gray-bus bound. The fabric side holds the timebase and
 both reset synchronizers, and its eight macros are the four
 ``fakeregfile_64x64`` of its two FIFOs and the four buffer RAMs. Its
-tightest clk_fabric path is the overflow count gray bus from its port to
-its synchronizer flop. It keeps 370.0 ps of the 400 ps port bound, which
-is the unit's share of the 1,000 ps gray bound (known issues). The fabric's
+tightest clk_fabric paths are the overflow count and timestamp gray buses
+from their ports to their synchronizer flops. Each keeps 370.0 ps of the
+400 ps port bound, which is the unit's share of the 1,000 ps gray bound
+(known issues). The fabric's
 worst hold path runs from the funnel's segment data into the buffer RAM,
 +8.8 ps at BC.
 
@@ -820,17 +822,16 @@ mutant step takes their results as its unchanged runs.
 ``build/ci_summary.txt`` lists the wall time and processor time of each
 step.
 
-Each figure below is the whole of ``.ci/run`` on a clean clone with an
-empty HOME, package installation included, pinned to two cores
-(``taskset -c 0,1``) while ``make pnr`` held the other six. The first
-run, of the tree before the gate-level fabric bench was formatted, ran
-every step to its end (110 top-level and encoder runs, 573 model tests,
-every unit bench, the proofs and all 115 mutant rows). Its lint step
+Each run below is ``.ci/run`` on a clean clone with an empty HOME,
+pinned to two cores (``taskset -c 0,1``) while the layouts or the
+gate-level runs held the other six. The first run, of the tree before the
+gate-level fabric bench was formatted, ran every step to its end, all 115
+mutant rows among them. Its lint step
 failed on the format check of that bench and every other step passed.
 The second run, of the present tree's RTL and testbench, passed
 every step but the mutants, which a memory guard outside the make
 targets ended partway through so that the back end's detailed router,
-near its peak of 22.5 GB, kept the machine. No run of this tree was
+near its peak of 22,528 MiB, kept the machine. No run of this tree was
 timed on 8 cores. Release 1.0's 2-core run took 49.7 minutes.
 
 .. list-table::
