@@ -308,7 +308,7 @@ with the change and the run that now covers it.
      - medium
      - One job server with a slot per core for every step, the longest jobs first, unit benches and mutant copies built without optimization, the unit tests' results reused as the mutants' unchanged runs, and every mutant row in CI, the copies compiled through a cache so that each builds only the files its fault changed.
      - .ci/run from a clean clone with an empty HOME
-     - 106.2 minutes under taskset -c 0,1 beside make pnr, over the 90 minutes (known issues), where release 1.0 took 49.7 minutes. Not timed on 8 cores on this tree
+     - 94.8 minutes under taskset -c 0,1 beside layout and gate-level runs, over the 90 minutes (known issues), where release 1.0 took 49.7 minutes. Not timed on 8 cores on this tree
    * - C8
      - The two widest register enables of the back end (the former's pass registers and the first stage's entry) came from logic, against the rule that a wide enable comes from a flop or a short cone.
      - low

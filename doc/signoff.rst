@@ -704,13 +704,9 @@ passes, except that a row marked equivalent or waived keeps that status
 when its test passes. ``make mutants`` writes the outcomes of each run to
 a results file in the build folder and leaves the table as it is. CI runs
 every row and prints the counts by outcome, with the bench builds on a
-compiler cache so that a copy compiles only the files its fault changed.
-Its last whole run of the mutant step gave the counts above on the tree
-before the rows' line numbers were brought up to date, and M011 and
-M066, the two rows whose recorded line then named another copy of their
-text, were run again on their present lines (M011 killed by
-``unit-addr``, M066 proved by ``make formal-miter-m066``). The proof
-targets run in ``make formal``.
+compiler cache so that a copy compiles only the files its fault changed,
+and its run of the present tree gave the counts above. The proof targets
+run in ``make formal``.
 
 Top-level test limits
 ---------------------
@@ -831,8 +827,12 @@ failed on the format check of that bench and every other step passed.
 The second run, of the present tree's RTL and testbench, passed
 every step but the mutants, which a memory guard outside the make
 targets ended partway through so that the back end's detailed router,
-near its peak of 22,528 MiB, kept the machine. No run of this tree was
-timed on 8 cores. Release 1.0's 2-core run took 49.7 minutes.
+near its peak of 22,528 MiB, kept the machine. The third run, of the
+same tree, passed every step, with 110 top-level and encoder runs, 573
+model tests, every unit bench, the proofs and all 115 mutant rows, and
+it gives the coverage and mutant figures of this tree (section Coverage,
+proofs and mutants). It ran beside the end of ``make pnr`` and beside
+``make gls``. No run of this tree was timed on 8 cores. Release 1.0's 2-core run took 49.7 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -853,3 +853,9 @@ timed on 8 cores. Release 1.0's 2-core run took 49.7 minutes.
      -
      - formal 2,359 s, test 3,425 s, units 570 s, elab 32 s, lint 18 s,
        coverage 28 s, all passed
+   * - third, 2 cores
+     - 94.8 minutes
+     - 11,201 s
+     - formal 2,277 s and 2,273 s, test 3,152 s and 3,287 s, units 538 s
+       and 536 s, mutants 2,663 s and 5,024 s, elab 34 s, lint 20 s,
+       coverage 25 s, all passed
